@@ -1,0 +1,395 @@
+Algorithm
+=========
+
+This chapter fixes the arithmetic of Trogon-CPE bit for bit. The bit-true
+reference model is written from it, and every output symbol, pilot mark and
+flag of the RTL must equal the model's. Where the text says "symbol n" it means
+the symbol at position n of the stream of one polarization. The two
+polarizations are called X (p = 0) and Y (p = 1).
+
+Numbers and rounding
+--------------------
+
+All values are two's complement integers. The following operators are used
+throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operator
+     - Meaning
+   * - ``x >>> k``
+     - Arithmetic shift right, which rounds toward minus infinity.
+   * - ``RND(x, k)``
+     - ``(x + 2^(k-1)) >>> k`` for k > 0, so a tie rounds up.
+   * - ``SAT(x, w)``
+     - Clamp to the range of a w-bit signed number.
+   * - ``WRAP(x)``
+     - The 12-bit two's complement value of x, that is x modulo 4096 mapped
+       to -2048 to 2047.
+   * - ``CLAMP(x, a)``
+     - Clamp to -a to +a.
+
+Phases are 12-bit turns, one unit being 2 pi / 4096, and wrap modulo 4096.
+The NCO keeps 24-bit phase and increment, one unit being 2 pi / 2^24.
+Rotation angles of the blind phase search and of the final derotation are
+counted in pi/64 steps.
+
+Framing and pilots
+------------------
+
+Positions. Symbol positions count from lane 0 of a superframe-start word.
+Lane i of a word whose first symbol has position P holds position P + i. The
+position advances by LANES on every valid word and restarts at 0 on every
+superframe-start word. A word is framed when a superframe-start word has been
+received since the last datapath reset. Words before that are unframed: they
+hold no pilots, carry no pilot marks and are derotated by the NCO alone.
+
+Pilot lanes. With spacing S (32, 64 or 128) and effective offset
+O = OFFSET mod S, the symbol at position n is a pilot when n mod S = O. Both
+polarizations have pilots at the same positions, and a word carries one pilot
+mark per lane. The k-th pilot of a word, counted from lane 0, uses pilot slot
+k. A word has at most max(1, LANES / 32) slots.
+
+Pilot values. Each polarization has a Galois LFSR with the common 32-bit tap
+mask T and its own seed. One step is::
+
+    out   = s[0]
+    s     = (s >> 1) ^ (out ? T : 0)
+
+On every superframe-start word the state is loaded with the seed of the
+polarization before the word's pilots are served. The pilots of a word take
+the outputs of consecutive steps in lane order: pilot slot k uses the outputs
+of steps 2k (bit b0) and 2k + 1 (bit b1), counted from the state at the start
+of the word, and the state then advances by two steps per pilot of the word.
+The known pilot value is the 2-bit code {b1, b0}, and the pilot symbol is
+I = (b0 ? -36 : +36), Q = (b1 ? -36 : +36). A zero seed gives all pilots
+the code 0.
+
+Quadrants. Quadrant numbers run counter-clockwise: quadrant 0 holds I >= 0
+and Q >= 0, quadrant 1 holds I < 0 and Q >= 0, quadrant 2 holds I < 0 and
+Q < 0, quadrant 3 holds I >= 0 and Q < 0. The known pilot code {b1, b0}
+lies in quadrant 0, 1, 2 or 3 for codes 00, 01, 11 and 10.
+
+Context, cuts and restarts
+--------------------------
+
+Every unit that looks at other words than the one it processes follows one
+visibility rule, so the model needs nothing beyond the valid words, their
+superframe flags and the configuration writes.
+
+A restart word is a valid superframe-start word at which any of the following
+holds: it is the first superframe-start word since the datapath reset, a
+commit is taken on it, or its position before the restart of the count is not
+a multiple of S (possible only when LANES < S). Context never crosses a
+restart word. Context is the last pilot product, the last estimate, the
+unwrap and slip state, the trailing BPS sums and the lock window count.
+
+A word has its cut-after flag set when the clock after it carries no valid
+word or carries a restart word.
+
+From word w, symbol m in word w' of the same restart segment is visible when
+w' <= w, or when w' > w and none of the words w to w' - 1 has its cut-after
+flag set. Symbols of other restart segments are never visible. Backward
+context therefore survives gaps, while look-ahead ends at the first gap.
+
+Every look-ahead below reaches at most 255 symbols beyond the word's last
+symbol, and the pipeline holds enough words for that at every LANES, so the
+rule alone decides what a word sees.
+
+NCO
+---
+
+The NCO is defined on valid words, counted by their sequence number m from 0
+after the datapath reset. base(0) = 0 and
+base(m + 1) = (base(m) + LANES * inc(m)) mod 2^24. The 24-bit phase of lane i
+of word m is base(m) + i * inc(m) modulo 2^24, and its 12-bit phase is::
+
+    nco(m, i) = ((base(m) + i * inc(m) + 2^11) >> 12) mod 4096
+
+The increment inc(m) comes from the frequency loop described below.
+
+Sine and cosine
+---------------
+
+A 12-bit phase phi is reduced to a 10-bit table phase
+t = ((phi + 2) >> 2) mod 1024. Its top two bits are the quadrant qd and its
+low eight bits the index j. The quarter-wave table has 257 entries
+QW[j] = round(1023 * sin(pi * j / 512)), j = 0 to 256, each 10 bits unsigned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - qd
+     - COS(phi)
+     - SIN(phi)
+   * - 0
+     - QW[256 - j]
+     - QW[j]
+   * - 1
+     - -QW[j]
+     - QW[256 - j]
+   * - 2
+     - -QW[256 - j]
+     - -QW[j]
+   * - 3
+     - QW[j]
+     - -QW[256 - j]
+
+COS and SIN are 11-bit signed values.
+
+Pilot estimate
+--------------
+
+Products. For every pilot k with received symbol r = (rI, rQ), code signs
+sI = (b0 ? -1 : +1) and sQ = (b1 ? -1 : +1), and theta = nco at the pilot's
+lane, the reference and the product are::
+
+    C = COS(theta),  S = SIN(theta)
+    refI =  sI * C - sQ * S                  (12 bits)
+    refQ = -(sI * S + sQ * C)                (12 bits)
+    zI = rI * refI - rQ * refQ               (20 bits, exact)
+    zQ = rI * refQ + rQ * refI               (20 bits, exact)
+
+Pilot magnitude. Each pilot of each polarization has the magnitude
+M = min(4095, (|zI| + |zQ|) >> 8), 12 bits unsigned.
+
+Pair sums. Within a restart segment each pilot k after the first yields one
+estimate of each polarization, e_p = z_p(k - 1) + z_p(k), placed at position
+n_k - S/2 where n_k is the position of pilot k. The first pilot of a segment
+yields no estimate. With polarization averaging on, both polarizations use
+E = e_X + e_Y; with it off, each uses E = e_p.
+
+Phase extraction. The CORDIC takes X = EI >>> 6 and Y = EQ >>> 6 (16 bits
+signed) and works on 18-bit signed X, Y and a 16-bit accumulator A that wraps
+modulo 65536. When X = Y = 0 the phase is 0. Otherwise::
+
+    if X < 0:  X, Y, A = -X, -Y, 32768
+    else:      A = 0
+    for i in 0 .. 11:
+        if Y >= 0:  X, Y, A = X + (Y >>> i), Y - (X >>> i), A + ATAN[i]
+        else:       X, Y, A = X - (Y >>> i), Y + (X >>> i), A - ATAN[i]
+    psi = ((A + 8) >> 4) mod 4096
+
+with ATAN = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5. Both
+right-hand updates of one iteration use the values from before it.
+
+Unwrap and slope error. Consecutive estimates of one polarization within a
+restart segment have the wrapped difference d = WRAP(psi(k) - psi(k - 1)).
+The slope error of word m sums the differences d of every estimate of the
+word whose predecessor estimate exists, and is valid only when those
+differences span exactly SPAN = max(LANES, S) symbols, which happens when the
+word holds LANES / S estimates all with predecessors (LANES >= S), or one
+estimate with a predecessor (LANES < S). Any other word has slope error 0.
+With polarization averaging on the error is::
+
+    err(m) = D << (12 - log2(SPAN))
+
+with D the sum of the differences of the joint estimate. With it off it is
+(D_X + D_Y) << (11 - log2(SPAN)).
+
+Frequency loop
+--------------
+
+The loop processes every valid word m in order, using the configuration
+carried by word m. It keeps an integrator I and an output L, both clamped to
+FMAX = 22369 (200 MHz at 150 GBaud in 2^-24 turns per symbol). INIT is
+CLAMP(LOOP_INIT, FMAX) of the word's configuration. ::
+
+    if m is a reinitialization word:  I = INIT
+    if ENABLE:
+        I    = CLAMP(I + (err(m) >>> GAIN_I), FMAX)
+        L(m) = CLAMP(I + (err(m) >>> GAIN_P), FMAX)
+    else:
+        I    = INIT
+        L(m) = INIT
+
+Word 0 after a datapath reset is a reinitialization word. A reinitialization
+decided by the lock state machine after word n makes word n + K_LOCK one,
+K_LOCK = 32. The increment of word m is inc(m) = L(m - K_FO) for m >= K_FO
+and 0 for m < K_FO, with K_FO = 24, so every change of the loop, including
+one made by a commit of ENABLE or LOOP_INIT, reaches the NCO K_FO words later.
+
+Interpolation and coarse derotation
+-----------------------------------
+
+Estimates available to word w are those whose pilot k (the later of the pair)
+is visible from w. For symbol n of word w let L be the available estimate with
+the largest position not above n and R the available estimate with the
+smallest position above n. Within one restart segment available estimates are
+S apart, so when both exist their positions are nL and nL + S. ::
+
+    both:        psi = psi_L + RND(t * WRAP(psi_R - psi_L), log2(S)),  t = n - nL
+    only L:      psi = psi_L
+    only R:      psi = psi_R
+    neither:     psi = 0
+
+In blind mode and in unframed words psi = 0. Each polarization uses its own
+estimates (the joint ones when polarization averaging is on). The symbol phase
+is phi = (nco + psi) mod 4096, and with C = COS(phi), S = SIN(phi) the coarse
+symbol is::
+
+    cI = SAT(RND(rI * C + rQ * S, 8), 10)
+    cQ = SAT(RND(rQ * C - rI * S, 8), 10)
+
+The coarse symbol carries two fraction bits beyond the input.
+
+Rotation table
+--------------
+
+The 32-entry table holds the angles (a - 16) * pi/64 for a = 0 to 31 with
+RC[a] = round(512 * cos(angle)) and RS[a] = round(512 * sin(angle)). Index 16
+is the zero angle (512, 0). The table serves the blind phase search and the
+final derotation.
+
+Blind phase search
+------------------
+
+Test phases. With B = 8 or 16 phases, test phase b = 0 to B - 1 uses table
+index a(b) = 16 + (b - B/2) * STEP, STEP = 4 (B = 8, blind), 2 (B = 16,
+blind), 2 (B = 8, pilot and BPS) or 1 (B = 16, pilot and BPS). Blind mode
+spans +/-pi/4, pilot and BPS mode +/-pi/8.
+
+Distance. For coarse symbol c and test index a::
+
+    vI = RND(cI * RC[a] + cQ * RS[a], 9)
+    vQ = RND(cQ * RC[a] - cI * RS[a], 9)
+
+Each component is sliced to the nearest level of the format on the scale of
+four times the input grid: QPSK +/-144; 16QAM +/-64, +/-192; 64QAM +/-32,
++/-96, +/-160, +/-224 (decision thresholds midway, the outermost levels
+extending to infinity). With e the component minus its level and SH = 2, 1 or
+0 for QPSK, 16QAM or 64QAM, each component contributes
+min(|e| >> SH, 31)^2 and the distance D(n, b) is the sum of both.
+
+Averaging. Pilot lanes contribute nothing to any sum. In block mode the sum of
+symbol n is over the symbols of its block visible from n's word, the block
+being the W positions floor(n / W) * W to floor(n / W) * W + W - 1. In sliding
+mode it is over the visible symbols of positions n - W/2 to n + W/2 - 1 within
+n's restart segment. W is 16, 32 or 64. Joint averaging adds the X and Y sums
+for each b and gives both polarizations one decision.
+
+Decision. The chosen phase of symbol n is the b with the smallest sum, the
+lower b winning ties, and the fine index of the symbol is a(b). In pilot-only
+mode, in unframed words and for symbols whose sums are all empty, the fine
+index is 16. Pilot lanes get a fine index like any other lane. For each pilot
+the unit reports the quadrant of (vI, vQ) at the pilot's fine index.
+
+Slip correction
+---------------
+
+Slip correction runs in blind mode only. In the other modes, and in unframed
+words, the quadrant of every symbol is 0 and no slip is reported.
+
+Quarter-turn unwrap. Per polarization, with f(n) = a(n) - 16 the fine angle
+in pi/64 steps, the count u starts at 0 on the first symbol of a restart
+segment and, for every later symbol, changes by::
+
+    delta = f(n) - f(n - 1)
+    u(n)  = u(n - 1) - 1   if delta > 16
+    u(n)  = u(n - 1) + 1   if delta < -16
+    u(n)  = u(n - 1)       otherwise
+
+The unwrapped step is s(n) = delta - 32 * (u(n) - u(n - 1)), and s = 0 for the
+first symbol of a segment.
+
+Candidates. At pilot j with reported quadrant Qv and known quadrant Qp the
+candidate offset is c_j = (Qv - Qp - u(n_j)) mod 4. The pilot passes the floor
+when its magnitude M is at least PILOT_FLOOR.
+
+Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
+when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
+fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
+pilot j passes the floor, c_j differs from the offset K_(j-1) in force, and
+pilot j is confirmed. Then K_j = c_j; otherwise K_j = K_(j-1).
+
+Location. The segment of pilot j is the symbols after pilot j - 1 up to and
+including pilot j, or from the first symbol of the restart segment for its
+first pilot. An accepted slip is located at the symbol of the segment with
+the largest |s(n)|, the earliest on a tie, and at the first symbol of the
+segment when every step is 0.
+
+Quadrant. Symbol n of the segment of pilot j takes offset K_j when it lies at
+or after the location and pilot j is visible from its word; otherwise it
+takes K_(j-1). Symbols after the last pilot visible from their word take the
+offset of that pilot. The symbol's quadrant is q(n) = (u(n) + K(n)) mod 4.
+
+Events. An accepted slip counts one slip for its polarization and sets the
+slip flag of the word holding pilot j. Its corrected symbols are the symbols
+of the segment at or after the location whose words see pilot j.
+
+Final derotation
+----------------
+
+With fine index a and quadrant q of the symbol::
+
+    yI = cI * RC[a] + cQ * RS[a]
+    yQ = cQ * RC[a] - cI * RS[a]
+    (yI, yQ) rotated by -q quarter turns:
+        q = 0: ( yI,  yQ)   q = 1: ( yQ, -yI)
+        q = 2: (-yI, -yQ)   q = 3: (-yQ,  yI)
+    oI = SAT(RND(yI', 11), 8),  oQ = SAT(RND(yQ', 11), 8)
+
+At the zero angle and quadrant 0 the output is SAT(RND(c, 2), 8).
+
+Pilot power and lock
+--------------------
+
+For every pilot of both polarizations of a word, with output symbol o and
+known pilot symbol p, the word adds oI^2 + oQ^2 to its pilot power and
+(oI - pI)^2 + (oQ - pQ)^2 to its error power.
+
+Lock windows hold 2^k pilot positions (a position counts once for both
+polarizations) with k = max(WIN_LOG2, 3). The window accumulates the pilot
+and error power of whole words and closes after the word that brings its
+count to 2^k. A restart word discards the open window. A closed window is bad
+when (error power << ERR_SHIFT) > pilot power.
+
+The state machine starts unlocked after a datapath reset and counts runs of
+bad and good windows, each run ending at a window of the other kind. A window
+uses the lock fields carried by the word that closes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Action
+   * - LOSS_RUN consecutive bad windows while locked
+     - Leave lock, count one lock loss, decide a loop reinitialization,
+       restart the bad run.
+   * - LOSS_RUN consecutive bad windows while unlocked
+     - Decide a loop reinitialization, restart the bad run.
+   * - LOCK_RUN consecutive good windows while unlocked
+     - Enter lock, restart the good run.
+
+LOSS_RUN and LOCK_RUN of 0 act as 1. The lock flag of word n is the state
+after word n - K_FLAG, K_FLAG = 8, and 0 when n < K_FLAG. Slips and corrected
+symbols are counted only when the lock flag of the word holding the pilot is
+set.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Use
+   * - Pilot amplitude
+     - 36
+     - Pilot symbol components
+   * - FMAX
+     - 22369
+     - Clamp of integrator and increment
+   * - K_FO
+     - 24 words
+     - Loop delay
+   * - K_LOCK
+     - 32 words
+     - Reinitialization delay
+   * - K_FLAG
+     - 8 words
+     - Lock flag delay

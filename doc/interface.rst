@@ -1,0 +1,489 @@
+Interface
+=========
+
+Trogon-CPE has one clock, two synchronous active-low resets, a streaming
+input, a streaming output and an APB4 register port. All ports are sampled
+and driven on the rising edge of ``clk``. LANES is a parameter of
+``trg_top``: 256 in the product, 16 for layout and 4 for formal proofs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 585.9375 MHz in the product.
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset, synchronous, active low.
+   * - ``presetn``
+     - in
+     - 1
+     - Register file reset, synchronous, active low.
+   * - ``paddr``
+     - in
+     - 12
+     - APB address. Bits 1:0 are ignored.
+   * - ``psel``
+     - in
+     - 1
+     - APB select.
+   * - ``penable``
+     - in
+     - 1
+     - APB enable.
+   * - ``pwrite``
+     - in
+     - 1
+     - APB write.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes, one per byte.
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection. Ignored; every access is permitted.
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB ready. Low while ``presetn`` is asserted.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error, valid with ``pready``.
+   * - ``in_valid``
+     - in
+     - 1
+     - The input word is valid.
+   * - ``in_sof``
+     - in
+     - 1
+     - The input word starts a superframe. Ignored when ``in_valid`` is low.
+   * - ``in_data``
+     - in
+     - 2 x LANES x 16
+     - Input symbols.
+   * - ``out_valid``
+     - out
+     - 1
+     - The output word is valid.
+   * - ``out_sof``
+     - out
+     - 1
+     - The output word started a superframe. Low when ``out_valid`` is low.
+   * - ``out_data``
+     - out
+     - 2 x LANES x 16
+     - Output symbols. Undefined when ``out_valid`` is low.
+   * - ``out_pilot``
+     - out
+     - LANES
+     - Pilot mark per lane, common to both polarizations. Low when
+       ``out_valid`` is low.
+   * - ``out_lock``
+     - out
+     - 1
+     - Lock flag of the word. Low when ``out_valid`` is low.
+   * - ``out_slip``
+     - out
+     - 2
+     - Slip flag of the word, bit 0 for X and bit 1 for Y. Low when
+       ``out_valid`` is low.
+
+Symbol packing
+--------------
+
+Symbol i (lane i) of polarization p occupies bits
+``(p * LANES + i) * 16 + 15`` down to ``(p * LANES + i) * 16`` of
+``in_data`` and ``out_data``. Within the 16 bits, bits 7:0 hold I and bits
+15:8 hold Q, both 8-bit two's complement. Lane 0 is the earliest symbol of the
+word. Polarization 0 is X and polarization 1 is Y.
+
+Streaming
+---------
+
+A word is accepted on every rising edge at which ``rst_n`` and ``in_valid``
+are high. There is no backpressure. Valid may drop for any number of clocks.
+
+Every accepted word leaves exactly once and in order. A word presented at
+the input in cycle c is presented at the output in cycle c + LATENCY, so
+``out_valid`` is ``in_valid`` delayed by LATENCY cycles outside reset.
+LATENCY is 30 at LANES = 256 in every mode and through every commit.
+
+At other LANES the look-ahead of interpolation, blind phase search and slip
+correction spans several words, which lengthens the pipeline. With integer
+division::
+
+    LA_INTERP = 1 + 191 / LANES
+    LA_BPS    = 1                                   (LANES >= 64)
+                max(1 + 30 / LANES, 64 / LANES - 1)   (LANES < 64)
+    LA_SLIP   = 1 + 254 / LANES
+    LATENCY   = 27 + LA_INTERP + LA_BPS + LA_SLIP
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - 256
+     - 128
+     - 64
+     - 32
+     - 16
+     - 8
+     - 4
+   * - LATENCY
+     - 30
+     - 32
+     - 35
+     - 42
+     - 58
+     - 90
+     - 154
+
+No word stays inside when traffic stops. The symbols of a word see later
+symbols only up to the first clock without a valid word after it, as the
+visibility rule of the algorithm chapter states, so a gap changes the result
+of the words before it but never delays them.
+
+Each accepted word gets a 16-bit sequence number that counts accepted words
+from 0 after the datapath reset and wraps. Loops count words through it:
+their results depend on the sequence of valid words, not on the clocks
+between them.
+
+Output flags
+------------
+
+``out_pilot`` marks the pilot lanes of the word. Pilots are derotated like
+every other symbol and are not removed. ``out_sof`` repeats ``in_sof`` of the
+word. ``out_lock`` is the lock flag of the word and ``out_slip`` its slip
+flags, as the algorithm chapter defines them. Unframed words have no pilot
+marks, ``out_lock`` low and ``out_slip`` zero.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - Clears every valid bit, so the words inside are discarded and never
+       appear at the output. Clears the sequence number, the framing state,
+       the NCO, the loop, all context, the lock state machine and the LFSR
+       jump engine, and loads the documented defaults into the active
+       register set and the active jump tables. While it is asserted
+       ``in_valid`` is ignored and ``out_valid`` is low. The APB port keeps
+       working, and a pending commit request stays pending.
+   * - ``presetn``
+     - Loads the defaults into the shadow register set, clears the commit
+       request, the counters, their snapshot and the power registers, and
+       holds ``pready`` low, so no transfer completes. It does not touch the
+       active register set or the datapath. The LFSR jump engine restarts on
+       the default shadow taps.
+
+A reset is in effect at every rising edge at which it is sampled low. The
+first word accepted after ``rst_n`` is the word present at the first edge at
+which ``rst_n`` is sampled high. ``pready`` rises in the cycle after the first
+edge at which ``presetn`` is sampled high, so an access whose setup phase is
+in the first cycle after the reset completes without wait states. A transfer
+in progress when ``presetn`` is asserted is abandoned. A transfer in progress
+when ``rst_n`` is asserted completes normally.
+
+APB4 protocol
+-------------
+
+Transfers have no wait states outside reset. An access completes in its
+access phase with ``pready`` high. ``pslverr`` is set for an address that is
+not in the register map and for a write to a read-only register; such a write
+has no effect and such a read returns 0. A write to a read-write register
+writes each byte whose ``pstrb`` bit is set and leaves the other bytes
+unchanged. Reads ignore ``pstrb``. Bits not defined in a register read as 0
+and ignore writes.
+
+Register map
+------------
+
+Offsets are byte addresses. The mode registers from MODE to SLIP form the
+shadow set. Software writes them and then writes COMMIT, and the set is copied
+to the active set at the next superframe start, as described under Commit.
+Reads of the mode registers return the shadow value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x54524743.
+   * - 0x004
+     - CTRL
+     - RW
+     - Commands, taken when a write with ``pstrb[0]`` set holds a 1.
+       Bit 0 COMMIT requests a commit and reads as the commit pending bit.
+       Bit 1 SNAPSHOT copies the counters to their readable registers.
+       Bit 2 CLEAR zeroes the counters. Bits 1 and 2 read as 0.
+   * - 0x008
+     - STATUS
+     - RO
+     - Bit 0 LOCK, the current state of the lock state machine. Bit 1
+       COMMIT_PENDING. Bit 2 TABLES_READY, the jump tables for the shadow
+       taps and spacing are ready. Bit 3 FRAMED, a superframe start has been
+       received since the datapath reset.
+   * - 0x00C
+     - FREQ
+     - RO
+     - Bits 23:0, the NCO increment of the most recent word, sign-extended to
+       32 bits. Units of 2^-24 turns per symbol.
+   * - 0x010
+     - MODE
+     - RW
+     - Bits 1:0 FORMAT, bits 3:2 EST_MODE, bits 5:4 SPACING, bit 6 POL_AVG,
+       bits 14:8 OFFSET.
+   * - 0x014
+     - BPS
+     - RW
+     - Bit 0 PHASES (0: 8, 1: 16), bit 1 SLIDING (0: block, 1: sliding
+       window), bits 3:2 WINDOW, bit 4 JOINT.
+   * - 0x018
+     - LFSR_TAPS
+     - RW
+     - Tap mask T of the pilot LFSRs.
+   * - 0x01C
+     - SEED_X
+     - RW
+     - LFSR seed of polarization X.
+   * - 0x020
+     - SEED_Y
+     - RW
+     - LFSR seed of polarization Y.
+   * - 0x024
+     - LOOP
+     - RW
+     - Bit 0 ENABLE, bits 7:4 GAIN_P, bits 11:8 GAIN_I. The gains are right
+       shifts.
+   * - 0x028
+     - LOOP_INIT
+     - RW
+     - Bits 23:0, initial increment, two's complement, clamped to +/-FMAX
+       when used.
+   * - 0x02C
+     - LOCK
+     - RW
+     - Bits 3:0 WIN_LOG2, bits 6:4 ERR_SHIFT, bits 15:8 LOSS_RUN,
+       bits 23:16 LOCK_RUN.
+   * - 0x030
+     - SLIP
+     - RW
+     - Bits 11:0 PILOT_FLOOR.
+   * - 0x040
+     - SLIPS_X
+     - RO
+     - Snapshot of the slip counter of X.
+   * - 0x044
+     - SLIPS_Y
+     - RO
+     - Snapshot of the slip counter of Y.
+   * - 0x048
+     - CORR_X
+     - RO
+     - Snapshot of the corrected-symbol counter of X.
+   * - 0x04C
+     - CORR_Y
+     - RO
+     - Snapshot of the corrected-symbol counter of Y.
+   * - 0x050
+     - LOSSES
+     - RO
+     - Snapshot of the lock-loss counter.
+   * - 0x054
+     - SUPERFRAMES
+     - RO
+     - Snapshot of the superframe counter.
+   * - 0x060
+     - PILOT_POWER
+     - RO
+     - Pilot power of the last closed lock window, saturated to 32 bits.
+   * - 0x064
+     - ERROR_POWER
+     - RO
+     - Error power of the last closed lock window, saturated to 32 bits.
+
+Field encodings and defaults
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - Field
+     - Encoding
+     - Reserved
+     - Default
+   * - FORMAT
+     - 0 QPSK, 1 16QAM, 2 64QAM
+     - 3 acts as 64QAM
+     - 1
+   * - EST_MODE
+     - 0 pilot only, 1 pilot and BPS, 2 blind BPS with pilot slip correction
+     - 3 acts as 2
+     - 1
+   * - SPACING
+     - 0: S = 32, 1: S = 64, 2: S = 128
+     - 3 acts as 2
+     - 0
+   * - OFFSET
+     - Pilot offset, used modulo S
+     - none
+     - 0
+   * - POL_AVG
+     - 1 averages the pilot estimates of X and Y
+     - none
+     - 1
+   * - PHASES
+     - 0: 8, 1: 16 test phases
+     - none
+     - 1
+   * - SLIDING
+     - 0 block, 1 sliding window
+     - none
+     - 1
+   * - WINDOW
+     - 0: 16, 1: 32, 2: 64 symbols
+     - 3 acts as 2
+     - 1
+   * - JOINT
+     - 1 adds the sums of X and Y
+     - none
+     - 1
+   * - LFSR_TAPS
+     - Tap mask
+     - none
+     - 0x48000000
+   * - SEED_X
+     - Seed
+     - none
+     - 0x00000001
+   * - SEED_Y
+     - Seed
+     - none
+     - 0x0000ACE1
+   * - ENABLE
+     - 1 runs the loop
+     - none
+     - 1
+   * - GAIN_P
+     - Shift 0 to 15
+     - none
+     - 5
+   * - GAIN_I
+     - Shift 0 to 15
+     - none
+     - 10
+   * - LOOP_INIT
+     - Increment
+     - beyond +/-FMAX acts clamped
+     - 0
+   * - WIN_LOG2
+     - Window of 2^WIN_LOG2 pilot positions
+     - 0 to 2 act as 3
+     - 6
+   * - ERR_SHIFT
+     - Error power scale
+     - none
+     - 2
+   * - LOSS_RUN
+     - Bad windows to leave lock
+     - 0 acts as 1
+     - 4
+   * - LOCK_RUN
+     - Good windows to enter lock
+     - 0 acts as 1
+     - 4
+   * - PILOT_FLOOR
+     - Minimum pilot magnitude
+     - none
+     - 32
+
+Reserved encodings are stored, read back and committed as written, and the
+datapath treats them as the table states.
+
+Commit
+------
+
+The commit request bit is set by a write of 1 to CTRL.COMMIT and reads as
+STATUS.COMMIT_PENDING. The shadow set is copied to the active set at the
+first edge that accepts a superframe-start word while the request is set and
+the jump tables are ready. That word and every later word carry the new set,
+and the request clears at the same edge. A superframe start without a request
+commits nothing. A commit always restarts context at its word.
+
+The jump engine recomputes the tables whenever LFSR_TAPS or MODE is written,
+and after either reset. TABLES_READY is low from the edge after such a write
+until the engine has finished, at most 20 clocks later.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Same edge
+     - Outcome
+   * - Write to a mode register and a commit
+     - The active set receives the value from before the write; the write
+       lands in the shadow set.
+   * - Write of COMMIT and a superframe start
+     - No commit at that word. The request is set and waits for the next
+       superframe start.
+   * - Write to LFSR_TAPS or MODE while a commit is pending
+     - The commit waits until the tables for the new values are ready.
+   * - Commit and ``rst_n`` asserted
+     - The reset wins. The active set takes the defaults and the request
+       stays pending.
+   * - SNAPSHOT and a counter increment
+     - The snapshot receives the value before the increment; the counter
+       keeps the increment.
+   * - CLEAR and a counter increment
+     - The counter becomes 0; the increment is lost.
+   * - SNAPSHOT and CLEAR in one write
+     - The snapshot receives the values before the clear; the counters
+       become 0.
+   * - Window close and a read of PILOT_POWER or ERROR_POWER
+     - The read returns the value from before the edge.
+   * - ``presetn`` and any APB write
+     - The reset wins.
+
+Counters
+--------
+
+The live counters are 32 bits and saturate at 0xFFFFFFFF. Slips and corrected
+symbols count per polarization, and only for words with the lock flag set.
+The lock-loss counter counts transitions out of lock, and the superframe
+counter counts accepted superframe-start words. The counters are readable
+only through their snapshot registers.

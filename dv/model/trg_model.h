@@ -1,0 +1,49 @@
+#ifndef TRG_MODEL_H
+#define TRG_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Widths of the packed buses passed through DPI: sized for LANES = 256,
+ * upper bits unused at smaller lane counts. */
+#define TRG_MAX_LANES 256
+#define TRG_DATA_WORDS (2 * TRG_MAX_LANES * 16 / 32)
+#define TRG_PILOT_WORDS (TRG_MAX_LANES / 32)
+
+/* Bit-true model of the block, driven edge by edge.
+ * Each call describes what the block samples at one rising clock edge. */
+void *trg_model_new(int lanes);
+void trg_model_free(void *model);
+
+/* apb_write is 1 when a write transfer completes at this edge. */
+void trg_model_edge(void *model, int rst_n, int presetn, int in_valid,
+                    int in_sof, const uint32_t *in_data, int apb_write,
+                    int apb_addr, uint32_t apb_wdata, int apb_strb);
+
+/* Next output word in order. Returns 1 and fills the outputs when one is
+ * complete, 0 otherwise. A word is complete once the model has seen the
+ * edges that decide its look-ahead. */
+int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot,
+                  int *out_sof, int *out_lock, int *out_slip);
+
+/* Register read as the block would answer after the last edge. */
+uint32_t trg_model_read(void *model, int addr);
+
+/* Double-precision model of the same algorithm on the same interface.
+ * Output symbols are doubles, I and Q interleaved per lane, X lanes first. */
+void *trg_dmodel_new(int lanes);
+void trg_dmodel_free(void *model);
+void trg_dmodel_edge(void *model, int rst_n, int presetn, int in_valid,
+                     int in_sof, const uint32_t *in_data, int apb_write,
+                     int apb_addr, uint32_t apb_wdata, int apb_strb);
+int trg_dmodel_pop(void *model, double *out_sym, uint32_t *out_pilot,
+                   int *out_sof);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

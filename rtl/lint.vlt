@@ -1,0 +1,4 @@
+`verilator_config
+// the package serves every unit and every lane count, so a unit build leaves some of it unused
+lint_off -rule UNUSEDPARAM -file "*rtl/trg_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/trg_tables_pkg.sv"
