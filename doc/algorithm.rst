@@ -207,7 +207,7 @@ CLAMP(LOOP_INIT, FMAX) of the word's configuration. ::
 
 Word 0 after a datapath reset is a reinitialization word. A reinitialization
 decided by the lock state machine after word n makes word n + K_LOCK one,
-K_LOCK = 32. The increment of word m is inc(m) = L(m - K_FO) for m >= K_FO
+with K_LOCK = LATENCY + 16 words (46 at LANES = 256). The increment of word m is inc(m) = L(m - K_FO) for m >= K_FO
 and 0 for m < K_FO, with K_FO = 24, so every change of the loop, including
 one made by a commit of ENABLE or LOOP_INIT, reaches the NCO K_FO words later.
 
@@ -388,7 +388,7 @@ Constants
      - 24 words
      - Loop delay
    * - K_LOCK
-     - 32 words
+     - LATENCY + 16 words
      - Reinitialization delay
    * - K_FLAG
      - 8 words

@@ -482,6 +482,13 @@ Requests that meet
 Counters
 --------
 
+The register effects of a word (the counters, STATUS.LOCK, PILOT_POWER and
+ERROR_POWER) take place at the edge LATENCY + 4 clocks after the edge that
+accepted it. A datapath reset discards the effects of the words it discards.
+The superframe counter counts at the edge that accepts the superframe-start
+word, STATUS.FRAMED is set at that edge, and FREQ takes the increment of each
+word at the edge that accepts it.
+
 The live counters are 32 bits and saturate at 0xFFFFFFFF. Slips and corrected
 symbols count per polarization, and only for words with the lock flag set.
 The lock-loss counter counts transitions out of lock, and the superframe

@@ -13,7 +13,7 @@ interface trg_cfg_if
   spacing_e         shadow_spacing;
   logic             tables_restart;
   logic             tables_ready;
-  // loop reinitialization word
+  // reinitialization decided after word reinit_seq, applied k_lock(LANES) words later
   logic             reinit_valid;
   logic [SEQ_W-1:0] reinit_seq;
 

@@ -10,15 +10,12 @@ interface trg_nco_if
   logic [LANES-1:0][PH_W-1:0]        lane_phase_early;
   // lane phases of the word at the estimate stage
   logic [LANES-1:0][PH_W-1:0]        lane_phase;
-  // increment of the most recent word
-  logic [NCO_W-1:0]                  inc;
 
   modport fo(
       input acc_valid,
       input acc_seq,
       output lane_phase_early,
-      output lane_phase,
-      output inc
+      output lane_phase
   );
 
   modport ingress(

@@ -16,7 +16,6 @@ package trg_pkg;
   localparam int PILOT_AMP = 36;
   localparam int FMAX = 22369;
   localparam int K_FO = 24;
-  localparam int K_LOCK = 32;
   localparam int K_FLAG = 8;
   localparam int ZERO_IDX = 16;
 
@@ -191,5 +190,13 @@ package trg_pkg;
   function automatic int latency(int lanes);
     return st_quad(lanes) + 1;
   endfunction
+
+  // loop reinitialization delay in words, longer than the path from the loop to the lock machine
+  function automatic int k_lock(int lanes);
+    return latency(lanes) + 16;
+  endfunction
+
+  // register effects of a word land this many clocks after its output stage
+  localparam int EVENT_DELAY = 4;
 
 endpackage

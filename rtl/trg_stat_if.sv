@@ -2,7 +2,6 @@ interface trg_stat_if
   import trg_pkg::*;
 ();
   // framing
-  logic                  sof_accept;
   logic                  framed;
   // loop
   logic [NCO_W-1:0]      freq;
@@ -23,7 +22,7 @@ interface trg_stat_if
   logic [SEQ_W-1:0]      flag_seq;
   logic                  lock_flag;
 
-  modport ingress(output sof_accept, output framed);
+  modport ingress(output framed);
   modport fo(output freq);
   modport slip(output slip_valid, output slip_seq, output slip_count, output corr_count);
   modport comp(
@@ -38,7 +37,6 @@ interface trg_stat_if
       input lock_flag
   );
   modport csr(
-      input sof_accept,
       input framed,
       input freq,
       input slip_valid,
