@@ -1,0 +1,94 @@
+module trg_csr_sva
+  import trg_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             presetn,
+    // register port
+    input logic             psel,
+    input logic             penable,
+    input logic             pwrite,
+    input logic      [11:0] paddr,
+    input logic      [31:0] pwdata,
+    input logic      [31:0] prdata,
+    input logic             pready,
+    input logic             pslverr,
+    // commit
+    input logic             sof_in,
+    input logic             tables_ready,
+    input logic             commit_request,
+    input logic             commit_write,
+    input logic             commit,
+    input word_cfg_t        active,
+    input word_cfg_t        shadow,
+    input logic      [31:0] active_seed_x,
+    input logic      [31:0] active_seed_y,
+    input logic      [31:0] shadow_seed_x,
+    input logic      [31:0] shadow_seed_y,
+    // slip record queue
+    input logic             slip_push,
+    input logic             slip_pop,
+    input logic      [ 3:0] slip_write,
+    input logic      [ 3:0] slip_read
+);
+  localparam int SET_W = $bits(word_cfg_t) + 64;
+  localparam int SLIP_DEPTH = 8;
+  localparam int BUS_W = $bits(paddr) + 1 + $bits(pwdata);
+
+  logic [SET_W-1:0] active_set;
+  logic [SET_W-1:0] shadow_set;
+  logic [BUS_W-1:0] transfer;
+  logic             commit_due;
+  logic [      3:0] slip_fill;
+
+  assign active_set = {active, active_seed_x, active_seed_y};
+  assign shadow_set = {shadow, shadow_seed_x, shadow_seed_y};
+  assign transfer   = {paddr, pwrite, pwdata};
+  assign commit_due = sof_in && rst_n && commit_request && tables_ready;
+  assign slip_fill  = slip_write - slip_read;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ready follows presetn by one edge
+  a_ready_low :
+  assert property (!presetn |=> !pready);
+  a_ready_high :
+  assert property (presetn |=> pready);
+
+  // bus order
+  a_setup_access :
+  assert property (disable iff (!presetn) psel && !penable |=> psel && penable);
+  a_access_stable :
+  assert property (disable iff (!presetn) psel && !penable |=> $stable(transfer));
+  a_access_done :
+  assert property (disable iff (!presetn) psel && penable && pready |=> !penable);
+
+  // error response
+  a_error_in_access :
+  assert property (pslverr |-> psel && penable && pready);
+  a_error_read_zero :
+  assert property (pslverr && !pwrite |-> prdata == '0);
+
+  // commit only at a superframe start
+  a_commit_cause :
+  assert property (commit |-> $past(commit_due));
+  a_commit_taken :
+  assert property (commit_due |=> commit);
+  a_commit_value :
+  assert property (commit |-> active_set == $past(shadow_set));
+  a_active_held :
+  assert property ($past(rst_n) && !commit |-> $stable(active_set));
+  a_active_default :
+  assert property (rst_n && !$past(rst_n) |-> active == CFG_DEFAULT);
+  a_request_clears :
+  assert property (commit && $past(presetn) && !$past(commit_write) |-> !commit_request);
+  a_request_kept :
+  assert property (rst_n && !$past(rst_n) && $past(presetn && commit_request) |-> commit_request);
+
+  // every power record finds the slip record of its word
+  a_slip_no_overflow :
+  assert property (disable iff (!rst_n) slip_push && !slip_pop |-> slip_fill < 4'(SLIP_DEPTH));
+  a_slip_no_underflow :
+  assert property (disable iff (!rst_n) slip_pop |-> slip_fill != '0);
+endmodule
