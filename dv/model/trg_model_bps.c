@@ -1,0 +1,199 @@
+#include <math.h>
+
+#include "trg_model_core.h"
+
+static const int levels_qpsk[] = {-144, 144};
+static const int levels_16qam[] = {-192, -64, 64, 192};
+static const int levels_64qam[] = {-224, -160, -96, -32, 32, 96, 160, 224};
+
+static double slice_error(double v, int format)
+{
+    const int *levels = format == 0 ? levels_qpsk : format == 1 ? levels_16qam : levels_64qam;
+    int count = format == 0 ? 2 : format == 1 ? 4 : 8;
+    int k = 0;
+
+    while (k < count - 1 && v >= (levels[k] + levels[k + 1]) / 2.0)
+        k++;
+    return v - levels[k];
+}
+
+/* the double-precision distance is the plain scaled square, without the 31 clamp */
+static double distance_term(const struct trg_core *core, double error, int format)
+{
+    int shift = 2 - format;
+    if (core->exact) {
+        double scaled = ldexp(fabs(error), -shift);
+        return scaled * scaled;
+    }
+    int64_t scaled = (int64_t)fabs(error) >> shift;
+    if (scaled > 31)
+        scaled = 31;
+    return (double)(scaled * scaled);
+}
+
+static int test_index(const struct trg_cfg *cfg, int b)
+{
+    return 16 + (b - cfg->phases / 2) * cfg->step;
+}
+
+static void rotate(const struct trg_core *core, const struct trg_sym *sym, int p, int a, double *vi,
+                   double *vq)
+{
+    double rc = trg_q_rc(core, a), rs = trg_q_rs(core, a);
+    *vi = trg_q_rnd(core, sym->ci[p] * rc + sym->cq[p] * rs, 9);
+    *vq = trg_q_rnd(core, sym->cq[p] * rc - sym->ci[p] * rs, 9);
+}
+
+/* running sums over the whole stream, so any window is a difference of two
+ * entries. The bit-true sums stay exact integers in a double. */
+void trg_bps_distances(struct trg_core *core, int64_t index)
+{
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct trg_cfg *cfg = &word->cfg;
+    int active = word->framed && cfg->est_mode != 0;
+
+    for (int i = 0; i < core->lanes; i++) {
+        int64_t g = index * core->lanes + i;
+        struct trg_sym *sym = trg_sym_at(core, g);
+        const struct trg_sym *prev = g > 0 ? trg_sym_at(core, g - 1) : 0;
+        int counted = active && !sym->pilot;
+
+        sym->cum_count = (prev ? prev->cum_count : 0) + counted;
+        for (int p = 0; p < 2; p++)
+            for (int b = 0; b < 16; b++) {
+                double d = 0;
+                if (counted && b < cfg->phases) {
+                    double vi, vq;
+                    rotate(core, sym, p, test_index(cfg, b), &vi, &vq);
+                    d = distance_term(core, slice_error(vi, cfg->format), cfg->format) +
+                        distance_term(core, slice_error(vq, cfg->format), cfg->format);
+                }
+                sym->cum[p][b] = (prev ? prev->cum[p][b] : 0) + d;
+            }
+    }
+}
+
+static void window_range(const struct trg_core *core, const struct trg_word *word, int lane,
+                         int64_t limit, int64_t *first, int64_t *last)
+{
+    const struct trg_cfg *cfg = &word->cfg;
+    int64_t g = word->index * core->lanes + lane;
+    int64_t end = (limit + 1) * core->lanes - 1;
+
+    if (cfg->sliding) {
+        /* sliding windows run over restart segments, which may hold several
+         * superframes */
+        int64_t start = word->seg_first * core->lanes;
+        *first = g - cfg->window / 2;
+        *last = g + cfg->window / 2 - 1;
+        if (*first < start)
+            *first = start;
+    } else {
+        /* a block ends at the next superframe start, where positions restart */
+        *first = g - (word->position + lane) % cfg->window;
+        *last = *first + cfg->window - 1;
+        for (int64_t w = word->index + 1; w <= limit && w * core->lanes <= *last; w++)
+            if (trg_word_at(core, w)->sof) {
+                if (w * core->lanes - 1 < *last)
+                    *last = w * core->lanes - 1;
+                break;
+            }
+    }
+    if (*last > end)
+        *last = end;
+}
+
+static double window_sum(const struct trg_core *core, int64_t first, int64_t last, int p, int b)
+{
+    double before = first > 0 ? trg_sym_at(core, first - 1)->cum[p][b] : 0;
+    return trg_sym_at(core, last)->cum[p][b] - before;
+}
+
+static int64_t window_count(const struct trg_core *core, int64_t first, int64_t last)
+{
+    int64_t before = first > 0 ? trg_sym_at(core, first - 1)->cum_count : 0;
+    return trg_sym_at(core, last)->cum_count - before;
+}
+
+static int argmin(const double *sums, int phases)
+{
+    int best = 0;
+    for (int b = 1; b < phases; b++)
+        if (sums[b] < sums[best])
+            best = b;
+    return best;
+}
+
+static int pilot_quadrant(int code)
+{
+    static const int quadrant[4] = {0, 1, 3, 2};
+    return quadrant[code & 3];
+}
+
+int trg_bps_word(struct trg_core *core, int64_t index)
+{
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct trg_cfg *cfg = &word->cfg;
+    int lanes = core->lanes;
+
+    if (word->framed && cfg->est_mode != 0) {
+        int64_t limit = trg_visible_limit(core, index, core->la_bps);
+        if (limit < 0 || core->next_coarse <= limit)
+            return 0;
+
+        for (int i = 0; i < lanes; i++) {
+            struct trg_sym *sym = trg_sym_at(core, index * lanes + i);
+            int64_t first, last;
+            double sums[2][16];
+
+            window_range(core, word, i, limit, &first, &last);
+            int empty = window_count(core, first, last) == 0;
+            for (int p = 0; p < 2; p++)
+                for (int b = 0; b < cfg->phases; b++)
+                    sums[p][b] = window_sum(core, first, last, p, b);
+            if (empty) {
+                sym->fine[0] = sym->fine[1] = 16;
+            } else if (cfg->joint) {
+                double joint[16];
+                for (int b = 0; b < cfg->phases; b++)
+                    joint[b] = sums[0][b] + sums[1][b];
+                sym->fine[0] = sym->fine[1] = test_index(cfg, argmin(joint, cfg->phases));
+            } else {
+                for (int p = 0; p < 2; p++)
+                    sym->fine[p] = test_index(cfg, argmin(sums[p], cfg->phases));
+            }
+            if (sym->pilot)
+                for (int p = 0; p < 2; p++) {
+                    double vi, vq;
+                    rotate(core, sym, p, sym->fine[p], &vi, &vq);
+                    sym->qv[p] = trg_quadrant(vi, vq);
+                }
+        }
+    }
+
+    /* quarter-turn unwrap and pilot candidates, blind mode only */
+    if (word->framed && cfg->est_mode == 2) {
+        for (int i = 0; i < lanes; i++) {
+            struct trg_sym *sym = trg_sym_at(core, index * lanes + i);
+            for (int p = 0; p < 2; p++) {
+                int f = sym->fine[p] - 16;
+                if (word->restart && i == 0) {
+                    core->unwrap[p] = 0;
+                    sym->step[p] = 0;
+                } else {
+                    int delta = f - core->prev_fine[p];
+                    int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
+                    core->unwrap[p] += turn;
+                    sym->step[p] = delta - 32 * turn;
+                }
+                core->prev_fine[p] = f;
+                sym->u[p] = core->unwrap[p];
+                if (sym->pilot) {
+                    sym->cand[p] = ((sym->qv[p] - pilot_quadrant(sym->code[p]) - sym->u[p]) % 4 + 4) % 4;
+                    sym->floor_ok[p] = sym->mag[p] >= cfg->floor;
+                }
+            }
+        }
+    }
+    return 1;
+}

@@ -1,0 +1,137 @@
+#include <stdlib.h>
+
+#include "trg_model_core.h"
+
+static int64_t word_of(const struct trg_core *core, int64_t g)
+{
+    return g / core->lanes;
+}
+
+/* offset in force after the pilot at g, or 0 before the first pilot */
+static int offset_after(const struct trg_core *core, const struct trg_word *word, int64_t g, int p)
+{
+    if (g < word->seg_first * core->lanes)
+        return 0;
+    return trg_sym_at(core, g)->k_after[p];
+}
+
+static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g, int next_seen)
+{
+    const struct trg_cfg *cfg = &word->cfg;
+    struct trg_sym *sym = trg_sym_at(core, g);
+    const struct trg_sym *next = next_seen ? trg_sym_at(core, g + cfg->spacing) : 0;
+    int64_t seg_start = word->seg_first * core->lanes;
+
+    for (int p = 0; p < 2; p++) {
+        int confirmed = !next || !next->floor_ok[p] || next->cand[p] == sym->cand[p];
+        int before = core->offset_k[p];
+
+        sym->k_before[p] = before;
+        sym->accepted[p] = sym->floor_ok[p] && sym->cand[p] != before && confirmed;
+        sym->location[p] = g;
+        if (sym->accepted[p]) {
+            int64_t first = g - cfg->spacing + 1;
+            if (first < seg_start)
+                first = seg_start;
+            int64_t location = first;
+            int largest = -1;
+            for (int64_t n = first; n <= g; n++) {
+                int size = abs(trg_sym_at(core, n)->step[p]);
+                if (size > largest) {
+                    largest = size;
+                    location = n;
+                }
+            }
+            sym->location[p] = location;
+            core->offset_k[p] = sym->cand[p];
+
+            uint32_t corrected = 0;
+            for (int64_t n = location; n <= g; n++)
+                if (trg_sees(core, word_of(core, n), word->index) == 1)
+                    corrected++;
+            word->slip_flags |= 1 << p;
+            word->slip_events[p]++;
+            word->corrected[p] += corrected;
+        }
+        sym->k_after[p] = core->offset_k[p];
+    }
+}
+
+/* pilot decisions run in stream order, each once the next pilot is known to
+ * be visible or not from the pilot's word. */
+int trg_slip_decide(struct trg_core *core)
+{
+    int progress = 0;
+
+    while (core->next_decision < core->next_fine) {
+        int64_t index = core->next_decision;
+        struct trg_word *word = trg_word_at(core, index);
+        const struct trg_cfg *cfg = &word->cfg;
+        int blind = word->framed && cfg->est_mode == 2;
+
+        if (blind && word->restart && core->next_decision_lane == 0)
+            core->offset_k[0] = core->offset_k[1] = 0;
+        for (; blind && core->next_decision_lane < core->lanes; core->next_decision_lane++) {
+            int64_t g = index * core->lanes + core->next_decision_lane;
+            if (!trg_sym_at(core, g)->pilot)
+                continue;
+            int64_t next_word = word_of(core, g + cfg->spacing);
+            int seen = trg_sees(core, index, next_word);
+            if (seen < 0 || (seen && next_word >= core->next_fine))
+                return progress;
+            decide_pilot(core, word, g, seen);
+            progress = 1;
+        }
+        core->next_decision_lane = 0;
+        core->next_decision++;
+        progress = 1;
+    }
+    return progress;
+}
+
+int trg_slip_word(struct trg_core *core, int64_t index)
+{
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct trg_cfg *cfg = &word->cfg;
+    int lanes = core->lanes;
+
+    if (!(word->framed && cfg->est_mode == 2)) {
+        for (int i = 0; i < lanes; i++) {
+            struct trg_sym *sym = trg_sym_at(core, index * lanes + i);
+            sym->quad[0] = sym->quad[1] = 0;
+        }
+        return 1;
+    }
+
+    /* check that every pilot this word needs is decided */
+    int64_t last = index * lanes + lanes - 1;
+    int64_t seg_start = word->seg_first * lanes;
+    int64_t pos = last - seg_start;
+    int64_t last_pilot = last + ((cfg->offset - pos) % cfg->spacing + cfg->spacing) % cfg->spacing;
+    int seen = trg_sees(core, index, word_of(core, last_pilot));
+    if (seen < 0)
+        return 0;
+    int64_t needed = seen ? last_pilot : last_pilot - cfg->spacing;
+    int64_t done = core->next_decision * lanes + core->next_decision_lane;
+    if (needed >= done)
+        return 0;
+
+    for (int i = 0; i < lanes; i++) {
+        int64_t g = index * lanes + i;
+        struct trg_sym *sym = trg_sym_at(core, g);
+        int64_t offset = ((cfg->offset - (g - seg_start)) % cfg->spacing + cfg->spacing) % cfg->spacing;
+        int64_t pilot = g + offset;
+        int visible = trg_sees(core, index, word_of(core, pilot)) == 1;
+        for (int p = 0; p < 2; p++) {
+            int k;
+            if (visible) {
+                const struct trg_sym *at = trg_sym_at(core, pilot);
+                k = (at->accepted[p] && g >= at->location[p]) ? at->k_after[p] : at->k_before[p];
+            } else {
+                k = offset_after(core, word, pilot - cfg->spacing, p);
+            }
+            sym->quad[p] = (sym->u[p] + k) & 3;
+        }
+    }
+    return 1;
+}
