@@ -1,0 +1,232 @@
+module trg_interp_group
+  import trg_pkg::*;
+#(
+    parameter  int LANES  = 256,
+    parameter  int GROUP  = 16,
+    parameter  int FIRST  = 0,
+    parameter  int NSPAN  = 9,
+    localparam int GRID_W = 7
+) (
+    input  logic                                           clk,
+    input  logic     [       1:0][GROUP-1:0][ 2*SYM_W-1:0] raw_sym,
+    input  logic     [ GROUP-1:0][ PH_W-1:0]               lane_phase,
+    input  spacing_e                                       spacing,
+    input  logic     [GRID_W-1:0]                          grid_offset,
+    input  logic     [       1:0][NSPAN-1:0][    PH_W-1:0] span_base,
+    input  logic     [       1:0][NSPAN-1:0][    PH_W-1:0] span_diff,
+    output logic     [       1:0][GROUP-1:0][2*CSYM_W-1:0] coarse_sym
+);
+  localparam int LOOK = la_interp(LANES);
+  localparam int FRAC_W = 7;
+  localparam int SPAN_W = 4;
+  localparam int LANE_W = 9;
+  localparam logic [FRAC_W-1:0] HALF = 1 << (FRAC_W - 1);
+  localparam int SUM_W = PH_W + FRAC_W;
+  localparam int PROD_W = SYM_W + CS_W;
+
+  // payload delays
+  logic [1:0][GROUP-1:0][2*SYM_W-1:0] sym_late;
+  logic [GROUP-1:0][PH_W-1:0] nco_late;
+
+  trg_delay #(
+      .W    (2 * GROUP * 2 * SYM_W),
+      .DEPTH(LOOK + 3)
+  ) u_sym_delay (
+      .clk (clk),
+      .din (raw_sym),
+      .dout(sym_late)
+  );
+
+  trg_delay #(
+      .W    (GROUP * PH_W),
+      .DEPTH(LOOK)
+  ) u_nco_delay (
+      .clk (clk),
+      .din (lane_phase),
+      .dout(nco_late)
+  );
+
+  // a group of at most 16 lanes meets two intervals at most, because the spacing is 32 or more
+  logic [LANE_W-1:0] group_position;
+  logic [SPAN_W-1:0] first_span;
+  logic [1:0][1:0][PH_W-1:0] pick_base;
+  logic [1:0][1:0][PH_W-1:0] pick_diff;
+  logic [GROUP-1:0] pick_upper;
+  logic [GROUP-1:0][FRAC_W-1:0] pick_frac;
+
+  assign group_position = LANE_W'(FIRST) + LANE_W'(grid_offset);
+
+  always_comb begin
+    case (spacing)
+      SPACING_32: first_span = SPAN_W'(group_position >> 5);
+      SPACING_64: first_span = SPAN_W'(group_position >> 6);
+      default: first_span = SPAN_W'(group_position >> 7);
+    endcase
+  end
+
+  always_comb begin
+    pick_base = '0;
+    pick_diff = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int j = 0; j < NSPAN; j++) begin
+        if (first_span == SPAN_W'(j)) begin
+          pick_base[p][0] = span_base[p][j];
+          pick_diff[p][0] = span_diff[p][j];
+        end
+        if (first_span + 1'b1 == SPAN_W'(j)) begin
+          pick_base[p][1] = span_base[p][j];
+          pick_diff[p][1] = span_diff[p][j];
+        end
+      end
+    end
+  end
+
+  // lane offset in the interval, scaled to 1/128 of the spacing
+  always_comb begin
+    for (int l = 0; l < GROUP; l++) begin
+      logic [GRID_W:0] lane_position;
+      lane_position = (GRID_W + 1)'(FIRST + l) + (GRID_W + 1)'(grid_offset);
+      case (spacing)
+        SPACING_32: begin
+          pick_upper[l] = lane_position[5] != group_position[5];
+          pick_frac[l]  = {lane_position[4:0], 2'b00};
+        end
+        SPACING_64: begin
+          pick_upper[l] = lane_position[6] != group_position[6];
+          pick_frac[l]  = {lane_position[5:0], 1'b0};
+        end
+        default: begin
+          pick_upper[l] = lane_position[7] != group_position[7];
+          pick_frac[l]  = lane_position[FRAC_W-1:0];
+        end
+      endcase
+    end
+  end
+
+  logic [1:0][1:0][PH_W-1:0] group_base;
+  logic [1:0][1:0][PH_W-1:0] group_diff;
+  logic [GROUP-1:0] lane_upper;
+  logic [GROUP-1:0][FRAC_W-1:0] lane_frac;
+  logic [GROUP-1:0][PH_W-1:0] lane_nco;
+
+  always_ff @(posedge clk) begin
+    group_base <= pick_base;
+    group_diff <= pick_diff;
+    lane_upper <= pick_upper;
+    lane_frac  <= pick_frac;
+    lane_nco   <= nco_late;
+  end
+
+  // interpolation and phase add
+  logic [1:0][GROUP-1:0][PH_W-1:0] phase_next;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int l = 0; l < GROUP; l++) begin
+        logic [PH_W-1:0] base;
+        logic signed [PH_W-1:0] diff;
+        logic signed [SUM_W-1:0] product;
+        logic [SUM_W-1:0] sum;
+        base = lane_upper[l] ? group_base[p][1] : group_base[p][0];
+        diff = lane_upper[l] ? group_diff[p][1] : group_diff[p][0];
+        product = $signed({1'b0, lane_frac[l]}) * diff;
+        // base and nco sit above the fraction, and bit 6 rounds half up
+        sum = product + {base, HALF} + {lane_nco[l], FRAC_W'(0)};
+        phase_next[p][l] = PH_W'(sum >> FRAC_W);
+      end
+    end
+  end
+
+  logic [1:0][GROUP-1:0][PH_W-1:0] phase;
+
+  always_ff @(posedge clk) begin
+    phase <= phase_next;
+  end
+
+  // sine and cosine
+  logic [1:0][GROUP-1:0][CS_W-1:0] cos_next;
+  logic [1:0][GROUP-1:0][CS_W-1:0] sin_next;
+
+  for (genvar p = 0; p < 2; p++) begin : g_pol
+    for (genvar l = 0; l < GROUP; l++) begin : g_lane
+      trg_sincos u_sincos (
+          .phase  (phase[p][l]),
+          .cos_out(cos_next[p][l]),
+          .sin_out(sin_next[p][l])
+      );
+    end
+  end
+
+  logic [1:0][GROUP-1:0][CS_W-1:0] cos_value;
+  logic [1:0][GROUP-1:0][CS_W-1:0] sin_value;
+
+  always_ff @(posedge clk) begin
+    cos_value <= cos_next;
+    sin_value <= sin_next;
+  end
+
+  // derotation products
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is_next;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int l = 0; l < GROUP; l++) begin
+        logic signed [PROD_W-1:0] sym_i;
+        logic signed [PROD_W-1:0] sym_q;
+        logic signed [PROD_W-1:0] cos_wide;
+        logic signed [PROD_W-1:0] sin_wide;
+        sym_i = PROD_W'($signed(sym_late[p][l][SYM_W-1:0]));
+        sym_q = PROD_W'($signed(sym_late[p][l][2*SYM_W-1:SYM_W]));
+        cos_wide = PROD_W'($signed(cos_value[p][l]));
+        sin_wide = PROD_W'($signed(sin_value[p][l]));
+        prod_ic_next[p][l] = sym_i * cos_wide;
+        prod_qs_next[p][l] = sym_q * sin_wide;
+        prod_qc_next[p][l] = sym_q * cos_wide;
+        prod_is_next[p][l] = sym_i * sin_wide;
+      end
+    end
+  end
+
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is;
+
+  always_ff @(posedge clk) begin
+    prod_ic <= prod_ic_next;
+    prod_qs <= prod_qs_next;
+    prod_qc <= prod_qc_next;
+    prod_is <= prod_is_next;
+  end
+
+  // sum, round and saturate
+  function automatic logic [CSYM_W-1:0] round_sat(logic signed [PROD_W:0] value);
+    logic signed [PROD_W:0] rounded;
+    rounded = (value + (PROD_W + 1)'(128)) >>> 8;
+    if (rounded > (PROD_W + 1)'(2 ** (CSYM_W - 1) - 1)) return CSYM_W'(2 ** (CSYM_W - 1) - 1);
+    if (rounded < -(PROD_W + 1)'(2 ** (CSYM_W - 1))) return CSYM_W'(2 ** (CSYM_W - 1));
+    return rounded[CSYM_W-1:0];
+  endfunction
+
+  logic [1:0][GROUP-1:0][2*CSYM_W-1:0] coarse_next;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int l = 0; l < GROUP; l++) begin
+        logic signed [PROD_W:0] sum_i;
+        logic signed [PROD_W:0] sum_q;
+        sum_i = (PROD_W + 1)'($signed(prod_ic[p][l])) + (PROD_W + 1)'($signed(prod_qs[p][l]));
+        sum_q = (PROD_W + 1)'($signed(prod_qc[p][l])) - (PROD_W + 1)'($signed(prod_is[p][l]));
+        coarse_next[p][l][CSYM_W-1:0] = round_sat(sum_i);
+        coarse_next[p][l][2*CSYM_W-1:CSYM_W] = round_sat(sum_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    coarse_sym <= coarse_next;
+  end
+endmodule
