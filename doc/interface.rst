@@ -132,7 +132,7 @@ At other LANES the look-ahead of interpolation, blind phase search and slip
 correction spans several words, which lengthens the pipeline. With integer
 division::
 
-    LA_INTERP = 1 + 191 / LANES
+    LA_INTERP = 1 + 254 / LANES
     LA_BPS    = 1                                   (LANES >= 64)
                 max(1 + 30 / LANES, 64 / LANES - 1)   (LANES < 64)
     LA_SLIP   = 1 + 254 / LANES
@@ -152,11 +152,11 @@ division::
    * - LATENCY
      - 30
      - 32
-     - 35
-     - 42
-     - 58
-     - 90
-     - 154
+     - 36
+     - 44
+     - 62
+     - 98
+     - 170
 
 No word stays inside when traffic stops. The symbols of a word see later
 symbols only up to the first clock without a valid word after it, as the

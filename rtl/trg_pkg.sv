@@ -154,7 +154,7 @@ package trg_pkg;
   endfunction
 
   function automatic int la_interp(int lanes);
-    return 1 + 191 / lanes;
+    return 1 + 254 / lanes;
   endfunction
 
   function automatic int la_bps(int lanes);

@@ -37,8 +37,13 @@ static double interpolate(const struct trg_core *core, const struct trg_word *wo
     } else {
         left_pos = e0 - spacing;
     }
-    if (!estimate_at(core, word, e0 + spacing, limit, &right))
+    /* before the first estimate of a segment the nearest one on the right
+     * can be two spacings ahead */
+    if (!estimate_at(core, word, e0 + spacing, limit, &right)) {
         right = 0;
+        if (!left && !estimate_at(core, word, e0 + 2 * spacing, limit, &right))
+            right = 0;
+    }
 
     if (left && right) {
         double delta = trg_q_wrap(core, right->est_psi[p] - left->est_psi[p]);
