@@ -153,11 +153,9 @@ def run(build, jobs):
     survivors = []
     for row in rows:
         work = tempfile.mkdtemp(prefix=row["id"] + "_", dir=build)
-        files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
-                               text=True, check=True).stdout.split()
-        for rel in files:
-            os.makedirs(os.path.join(work, os.path.dirname(rel)), exist_ok=True)
-            shutil.copy2(os.path.join(ROOT, rel), os.path.join(work, rel))
+        archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
+                                 check=True).stdout
+        subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
         target = os.path.join(work, row["file"])
         with open(target) as f:
             lines = f.read().split("\n")
@@ -171,15 +169,19 @@ def run(build, jobs):
             f.write("\n".join(lines))
         test, _, seed = row["test"].partition(":")
         cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed or 1}",
-               f"BUILD={work}/build", f"JOBS={jobs}"]
+               f"BUILD={work}/build"]
         result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
         log = result.stdout + result.stderr
-        if "BUILD FAILED" in log or "%Error" in log and "TEST FAILED" not in log:
-            verdict = "build error"
-        elif result.returncode != 0 and "TEST FAILED" in log:
+        if "TEST FAILED" in log:
             verdict = "killed"
-        else:
+        elif "TEST PASSED" in log:
             verdict = "survived"
+        elif "TEST TIMEOUT" in log:
+            verdict = "timeout"
+        elif "TEST CRASHED" in log:
+            verdict = "crash"
+        else:
+            verdict = "build error"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
         if verdict != "killed":
             survivors.append(row["id"])

@@ -1,0 +1,49 @@
+BUILD ?= build
+LINT_LANES ?= 256 16 4
+ELAB_LANES ?= 16 4
+RTL_F := rtl/trg_top.f
+RTL_SRC := $(shell cat $(RTL_F))
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test mutants sim tables clean
+
+# one test on one model, for mutants: TEST, SEED, SIM_LANES, SIM_ARGS
+SIM_LANES ?= 16
+SIM_ARGS ?=
+SIM_SECONDS ?= 600
+
+all: lint elab test
+
+lint: $(RTL_SRC)
+	@for lanes in $(LINT_LANES); do \
+	  echo "lint LANES=$$lanes"; \
+	  verilator --lint-only -Wall --top-module trg_top -GLANES=$$lanes rtl/lint.vlt -f $(RTL_F) || exit 1; \
+	  slang --quiet -f $(RTL_F) --top trg_top -G LANES=$$lanes || exit 1; \
+	done
+
+elab: $(RTL_SRC)
+	@mkdir -p $(BUILD); for lanes in $(ELAB_LANES); do \
+	  echo "elab LANES=$$lanes"; \
+	  yosys -q -l $(BUILD)/elab_$$lanes.log -p "read_slang -f $(RTL_F) --top trg_top -G LANES=$$lanes; hierarchy -check -top trg_top; proc; flatten; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
+	done
+
+$(RTL_SRC): ;
+
+tables:
+	python3 scripts/gen_tables.py rtl/trg_tables_pkg.sv
+
+mutants:
+	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants
+
+sim: $(BUILD)/l$(SIM_LANES)/Vtb
+	@timeout $(SIM_SECONDS) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS) \
+	  > $(BUILD)/sim_$(TEST).log 2>&1; status=$$?; \
+	if grep -q "^PASS " $(BUILD)/sim_$(TEST).log; then echo "TEST PASSED"; \
+	elif [ $$status -eq 124 ]; then echo "TEST TIMEOUT"; exit 1; \
+	elif grep -q "^FAIL " $(BUILD)/sim_$(TEST).log; then echo "TEST FAILED"; grep -m1 "^FAIL " $(BUILD)/sim_$(TEST).log; exit 1; \
+	else echo "TEST CRASHED"; tail -n 5 $(BUILD)/sim_$(TEST).log; exit 1; fi
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/dv.mk

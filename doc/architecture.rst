@@ -1,0 +1,160 @@
+Architecture
+============
+
+Trogon-CPE removes laser phase noise and residual frequency offset from the
+output of the adaptive equalizer of a dual-polarization coherent receiver. It
+takes 2 x LANES symbols on every valid clock and returns them derotated, with
+the pilots marked and per-word lock and slip flags. Estimation runs in three
+steps: a pilot-aided coarse estimate with a residual frequency loop, a blind
+phase search (BPS) fine estimate, and a pilot-resolved cycle-slip correction.
+
+Units
+-----
+
+.. code-block:: text
+
+   in --> trg_ingress --+-- pilot slots --> trg_pilot_est -- estimates --+
+                        |                      ^        +-- slope --> trg_fo_track
+                        |                      +--- NCO cos/sin <--------+
+                        |                                                | NCO per lane
+                        +-- raw word (stage 11) ---------------------> trg_interp
+                                                                         | coarse word
+                                                    trg_bps <-----------+
+                                                      |  fine index, pilot quadrant
+                                                      v
+                                           trg_slip --> trg_comp --> out
+   APB4 <--> trg_csr: registers, commit, counters, lock state machine <--> units
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Function
+   * - trg_ingress
+     - Input register, sequence numbers, framing and restarts, pilot lane
+       mask, jump-ahead Galois LFSR with its table engine, pilot slot
+       selection with the NCO cosine and sine at each slot, and the delay line
+       that brings the raw word to trg_interp.
+   * - trg_pilot_est
+     - Pilot products against the NCO-rotated references, pair and
+       polarization sums, CORDIC to 12 bits, pilot magnitude, unwrap and
+       slope error.
+   * - trg_fo_track
+     - NCO phases for every lane, computed ahead for the next word, and the
+       second-order frequency loop.
+   * - trg_interp
+     - Look-ahead on the estimates, interpolation, sine and cosine, and the
+       coarse derotation.
+   * - trg_bps
+     - Test rotations, per-format distances, block and sliding sums, argmin
+       and the quadrant of each fine-rotated pilot.
+   * - trg_slip
+     - Quarter-turn unwrap, candidate check at every pilot, slip location and
+       the per-lane quadrant.
+   * - trg_comp
+     - Final derotation, rounding to 8 bits, output register and flags, and
+       pilot and error power.
+   * - trg_csr
+     - APB4 slave, shadow and active sets with commit, counters with snapshot,
+       and the lock state machine with the lock flag history.
+
+The units connect through SystemVerilog interfaces with modports, declared in
+their own files, and share the types and constants of ``trg_pkg``. The top
+level, ``trg_top``, has flat ports only.
+
+Pipeline
+--------
+
+The pipeline runs every clock. Each word carries a valid bit, a sequence
+number, its superframe, framed, restart and cut-after flags and its own
+configuration, so the latency is fixed in clocks and nothing waits for a later
+word. Payload and delay-line registers have neither reset nor enable. Context
+registers advance only on valid words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage at LANES = 256
+     - Unit
+     - Work
+   * - 1
+     - trg_ingress, trg_fo_track
+     - Input register, commit, lane phases of the word
+   * - 2
+     - trg_ingress
+     - Pilot slots, LFSR codes, cosine and sine at the slots
+   * - 3 to 11
+     - trg_pilot_est
+     - Products (2), pair and polarization sums (1), CORDIC (6)
+   * - 12, 13
+     - trg_pilot_est, trg_fo_track
+     - Unwrap and slope error beside the payload path, loop update
+   * - 12 to 17
+     - trg_interp
+     - Look-ahead word, broadcast, interpolation, sine and cosine,
+       derotation (2)
+   * - 18 to 25
+     - trg_bps
+     - Rotations, distances, sums with the look-ahead word, argmin
+   * - 26 to 29
+     - trg_slip, trg_comp
+     - Slip decision beside the fine multiply (2)
+   * - 30
+     - trg_comp
+     - Quadrant, rounding, output register
+
+At smaller LANES the look-ahead spans more words, and the stage functions of
+``trg_pkg`` (``st_coarse``, ``st_fine``, ``st_quad``, ``latency``) give the
+boundaries.
+
+Feedback loops count words through the sequence number. The loop increment of
+word m is fixed by the slope errors of the words up to m - K_FO, which lets
+the NCO phases of every lane of the next word be computed before it arrives.
+A reinitialization decided by the lock state machine after word n applies to
+word n + K_LOCK, and the lock flag of word n is the state after word
+n - K_FLAG, because the pilot error power of a word is known only after its
+output stage.
+
+Configuration travels with the word. The shadow set is copied to the active
+set at the edge that accepts a superframe-start word while a commit request is
+pending and the LFSR jump tables for the shadow taps and spacing are ready.
+The jump engine runs 32 one-step LFSRs side by side, one per basis vector, to
+build the 32 x 32 jump matrix and the output rows, so each state and pilot bit
+of the next word is one 32-input XOR.
+
+The coarse symbols travel through trg_bps with the word, so trg_comp receives
+them at the fine-index stage and runs its multiply while trg_slip decides the
+quadrant.
+
+Changes to the plan
+-------------------
+
+The following rules were settled while the specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Topic
+     - Rule and reason
+   * - Slip correction in pilot modes
+     - Runs in blind mode only. After the pilot stage the coarse phase has no
+       quarter-turn ambiguity and BPS spans +/-pi/8, so a slip can only be a
+       false one.
+   * - Slip acceptance
+     - The unwrapped step locates a slip but is not needed to accept it, so a
+       constellation that starts turned by a quarter turn is corrected at the
+       first confirmed pilot.
+   * - Confirming pilot cut off
+     - Where a gap, a restart or the floor removes the confirming pilot, the
+       pilot decides alone, so no slip outlives the next pilot.
+   * - Lock flag
+     - The flag of word n is the state after word n - K_FLAG, because the
+       window sums of a word end several clocks after its output stage.
+   * - Loop changes
+     - Every change of the increment, including a commit of ENABLE or
+       LOOP_INIT, reaches the NCO K_FO words later, so the NCO never waits
+       for a configuration.
+   * - Coarse delay line
+     - Held inside trg_bps with the word rather than in trg_ingress.

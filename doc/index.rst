@@ -1,0 +1,11 @@
+Trogon-CPE reference manual
+===========================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interface
+   algorithm
+   verification
+   design_review
