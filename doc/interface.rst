@@ -201,7 +201,12 @@ Resets
        active register set or the datapath. The LFSR jump engine restarts on
        the default shadow taps.
 
-A reset is in effect at every rising edge at which it is sampled low. The
+A reset is in effect at every rising edge at which it is sampled low. Its
+effect shows in the cycle after such an edge: ``out_valid`` is low from the
+cycle after the first edge at which ``rst_n`` is sampled low, so a word due at
+the output in the cycle in which ``rst_n`` is first asserted still appears, and
+``pready`` is low from the cycle after the first edge at which ``presetn`` is
+sampled low. The
 first word accepted after ``rst_n`` is the word present at the first edge at
 which ``rst_n`` is sampled high. ``pready`` rises in the cycle after the first
 edge at which ``presetn`` is sampled high, so an access whose setup phase is

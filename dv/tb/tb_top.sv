@@ -1,0 +1,73 @@
+module tb_top;
+  import trg_dpi_pkg::*;
+  import trg_tests_pkg::*;
+
+  parameter int LANES = 256;
+
+  localparam int LA_INTERP = 1 + 254 / LANES;
+  localparam int LA_BPS = LANES >= 64 ? 1 :
+                          (1 + 30 / LANES > 64 / LANES - 1 ? 1 + 30 / LANES : 64 / LANES - 1);
+  localparam int LA_SLIP = 1 + 254 / LANES;
+  localparam int LATENCY = 27 + LA_INTERP + LA_BPS + LA_SLIP;
+
+  trg_tb_if bus ();
+
+  logic [2*LANES*16-1:0] out_data;
+  logic [LANES-1:0]      out_pilot;
+
+  trg_top #(
+      .LANES(LANES)
+  ) dut (
+      .clk      (bus.clk),
+      .rst_n    (bus.rst_n),
+      .presetn  (bus.presetn),
+      .paddr    (bus.paddr),
+      .psel     (bus.psel),
+      .penable  (bus.penable),
+      .pwrite   (bus.pwrite),
+      .pwdata   (bus.pwdata),
+      .pstrb    (bus.pstrb),
+      .pprot    (bus.pprot),
+      .prdata   (bus.prdata),
+      .pready   (bus.pready),
+      .pslverr  (bus.pslverr),
+      .in_valid (bus.in_valid),
+      .in_sof   (bus.in_sof),
+      .in_data  (bus.in_data[2*LANES*16-1:0]),
+      .out_valid(bus.out_valid),
+      .out_sof  (bus.out_sof),
+      .out_data (out_data),
+      .out_pilot(out_pilot),
+      .out_lock (bus.out_lock),
+      .out_slip (bus.out_slip)
+  );
+
+  assign bus.out_data  = data_t'(out_data);
+  assign bus.out_pilot = pilot_t'(out_pilot);
+
+  initial begin
+    bus.clk = 1'b0;
+    forever #1 bus.clk = ~bus.clk;
+  end
+
+  initial begin
+    trg_test test;
+    string   name;
+    int      seed;
+    bus.rst_n    = 1'b0;
+    bus.presetn  = 1'b0;
+    bus.in_valid = 1'b0;
+    bus.in_sof   = 1'b0;
+    bus.in_data  = '0;
+    bus.in_index = -1;
+    bus.psel     = 1'b0;
+    bus.penable  = 1'b0;
+    bus.cycle    = 0;
+    if (!$value$plusargs("TEST=%s", name)) name = "format";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("RUN %s seed %0d lanes %0d latency %0d", name, seed, LANES, LATENCY);
+    test = new(bus, LANES, LATENCY, name, seed);
+    test.run();
+    $finish;
+  end
+endmodule
