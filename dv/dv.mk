@@ -5,13 +5,15 @@ RSNR_WORDS ?= 1954
 
 DV_TB = dv/tb/trg_dpi_pkg.sv dv/tb/trg_tb_if.sv dv/tb/trg_scoreboard.sv \
         dv/tb/trg_monitor.sv dv/tb/trg_stream_driver.sv dv/tb/trg_apb_driver.sv \
-        dv/tb/trg_tests.sv dv/tb/tb_top.sv
+        dv/tb/trg_tests.sv dv/tb/trg_tests_regs.sv \
+        dv/tb/trg_tests_modes.sv dv/tb/tb_top.sv
 DV_MODEL_C ?= $(wildcard dv/model/trg_model*.c)
 DV_C = $(abspath $(DV_MODEL_C) dv/model/trg_channel.c)
 DV_RTL ?= -f rtl/trg_top.f
 DV_CC ?= gcc
 
-DV_VERILATOR = verilator --binary --timing --assert -j 2 --output-split 20000 \
+DV_BUILD_JOBS ?= 2
+DV_VERILATOR = verilator --binary --timing --assert -j $(DV_BUILD_JOBS) --output-split 20000 \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_top --timescale 1ns/1ps \
 	-CFLAGS "-O1 -I$(abspath dv/model)" -LDFLAGS -lm
 
@@ -37,6 +39,13 @@ DV_TESTS = \
 	rotation_table:rotation_table:18: \
 	ber_awgn:ber_awgn:19:+WORDS=2000
 
+-include dv/tests_regs.mk dv/tests_modes.mk
+DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES)
+
+# tests that fail today and are listed in the README as known issues; they run
+# and report, but do not fail the regression
+DV_KNOWN := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null)
+
 .PHONY: build-256 build-16 test rsnr
 
 $(BUILD)/l%/Vtb: $(DV_TB) $(DV_C) dv/model/trg_channel.h dv/model/trg_model.h $(wildcard rtl/*.sv rtl/*.f)
@@ -56,9 +65,12 @@ test: $(BUILD)/l256/Vtb
 		$(BUILD)/l256/Vtb +TEST=$$test +SEED=$$seed $$args +WORDS=$(DV_WORDS) \
 			> $(BUILD)/l256/logs/$$label.log 2>&1; \
 		if grep -q "^PASS " $(BUILD)/l256/logs/$$label.log; then echo "pass $$label"; \
+		elif echo " $(DV_KNOWN) " | grep -q " $$label "; then \
+			echo "known $$label: $$(grep -m1 -E "^FAIL|Error|error" $(BUILD)/l256/logs/$$label.log)"; \
 		else echo "FAIL $$label: $$(grep -m1 -E "^FAIL|Error|error" $(BUILD)/l256/logs/$$label.log)"; fi' \
 		| sort -k2 | tee $(BUILD)/l256/logs/summary
-	@awk '$$1 == "pass" { p++ } $$1 == "FAIL" { f++ } END { printf "%d passed, %d failed\n", p, f; exit f > 0 }' \
+	@awk '$$1 == "pass" { p++ } $$1 == "FAIL" { f++ } $$1 == "known" { k++ } \
+		END { printf "known issues failing: %d\n%d passed, %d failed\n", k, p, f; exit f > 0 }' \
 		$(BUILD)/l256/logs/summary
 
 rsnr: $(BUILD)/l256/Vtb

@@ -1,6 +1,8 @@
 module tb_top;
   import trg_dpi_pkg::*;
   import trg_tests_pkg::*;
+  import trg_tests_regs_pkg::*;
+  import trg_tests_modes_pkg::*;
 
   parameter int LANES = 256;
 
@@ -51,7 +53,7 @@ module tb_top;
   end
 
   initial begin
-    trg_test test;
+    trg_mode_test test;
     string   name;
     int      seed;
     bus.rst_n    = 1'b0;

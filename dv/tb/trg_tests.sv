@@ -541,6 +541,11 @@ package trg_tests_pkg;
       if (cost > 0.3) fail($sformatf("RSNR cost %0.3f dB above the 0.3 dB target", cost));
     endtask
 
+    // tests of the estimation modes and of the register file live in their own classes
+    virtual task run_extra(output bit known);
+      known = 1'b0;
+    endtask
+
     task run();
       fork
         monitor.run();
@@ -563,7 +568,11 @@ package trg_tests_pkg;
         "rotation_table": test_rotation_table();
         "ber_awgn":      test_ber_awgn();
         "rsnr":          test_rsnr();
-        default:         fail($sformatf("unknown test %s", name));
+        default: begin
+          bit known;
+          run_extra(known);
+          if (!known) fail($sformatf("unknown test %s", name));
+        end
       endcase
       drain();
       board.finish();
