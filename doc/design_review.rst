@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by reviewers who had no part
+in it. The first round worked concrete cases through the plan in ordinary
+operation, at limits and errors, and against the budgets. The second round
+read the revised plan against the requirements. Each finding below names the
+test or run that covers it. Tests are top-level tests at LANES = 256 run by
+``make test`` unless stated. A finding whose unit is not built yet names the
+test planned for it in the test plan of the verification chapter.
+
+First round
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The pipeline advanced only on valid words, so a word before a 3-clock
+       gap left after 33 clocks and words stayed inside when traffic
+       stopped.
+     - critical
+     - The pipeline runs every clock with a valid bit per word and a fixed
+       latency. A gap cuts look-ahead, words carry a cut-after flag, and
+       loops count words by sequence number.
+     - ``gaps`` (random, periodic and long gaps, traffic stopped), and the
+       latency and ordering checker of every test.
+   * - 2
+     - BPS at about 800 cells per lane and test phase did not fit the layout
+       machine, and flat synthesis took hours.
+     - critical
+     - About 200 cells per lane-phase, 16-lane group modules, hierarchical
+       synthesis, layout unit by unit.
+     - Not run yet: ``make synth`` with the complete BPS unit.
+   * - 3
+     - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
+       symbols; in pilot and BPS mode every declared slip was false.
+     - critical
+     - A new quadrant needs the next pilot's confirmation and the pilot
+       floor. Slip correction runs in blind mode only, where a quadrant
+       ambiguity exists.
+     - Not built yet (complete trg_slip): ``slip_lone_pilot``.
+   * - 4
+     - A datapath reset alone copied a half-written shadow set into the
+       active set, and both resets together loaded X.
+     - major
+     - ``rst_n`` loads the defaults into the active set; only a requested
+       commit at a superframe start changes it otherwise.
+     - ``reset_datapath``, ``reset_register``.
+   * - 5
+     - At LANES = 16 and S = 128 most lock windows held no pilot and counted
+       as good, so all-zero input never dropped lock.
+     - major
+     - Lock windows count 2^k known pilots.
+     - Not run yet: ``lock_zero_l16``.
+   * - 6
+     - All-zero input declared about 12 slips per word and saturated the
+       counters.
+     - major
+     - Pilot floor, counting only while locked, and a clear command.
+     - Not run yet: ``lock_zero``, ``noise_counters``.
+   * - 7
+     - After a long noise-only stretch the loop integrator walked to about
+       1 GHz and settled on an alias when signal returned at +200 MHz and
+       S = 128.
+     - major
+     - Integrator and increment clamp at +/-200 MHz; the loop is
+       reinitialized after every run of bad windows while out of lock.
+     - Not run yet: ``loop_noise_200``.
+   * - 8
+     - The CORDIC and BPS stage counts added up to 33 clocks.
+     - major
+     - Unwrap and slope error leave the payload path; carry-save trees in
+       BPS; 30 clocks.
+     - The latency checker of every test (30 clocks at LANES = 256). Timing
+       of the stages is not run yet.
+   * - 9
+     - Sixteen unrolled LFSR steps with programmable taps form a one-clock
+       loop of about twice the period.
+     - major
+     - GF(2) jump matrix built by a sequential engine from the shadow taps;
+       a commit waits until the tables are ready.
+     - ``lfsr_jump`` (non-default taps, random seeds, commits to every
+       spacing, zero bit errors).
+   * - 10
+     - The known pilot values reached only the estimator, so slip check and
+       error power had nothing to compare with.
+     - major
+     - Two bits per pilot slot travel with the word.
+     - ``pilot_values`` (pilot marks, pilot symbols and the pilot and error
+       power registers).
+   * - 11
+     - A 16-entry derotation table cannot hold the 24 test angles of all
+       modes.
+     - minor
+     - One 32-entry table in pi/64 steps shared by BPS and the final
+       derotation.
+     - ``rotation_table`` reaches only index 16 in pilot-only mode; the other
+       entries need the complete BPS unit.
+   * - 12
+     - After a restart the first word's estimate differences span 192
+       symbols, which needed a divide.
+     - minor
+     - A word whose differences do not span exactly max(LANES, S) symbols
+       gives zero slope error.
+     - Every test through the model comparison of the loop's output; a
+       directed test is not written yet.
+
+Second round
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Blind mode with the constellation turned by a quarter turn from the
+       start: no segment has a step, so every confirmed pilot is rejected
+       and the payload stays turned.
+     - major
+     - The step only locates a slip. With no step the new offset applies
+       from the first symbol of the segment.
+     - Not built yet (complete trg_slip): ``slip_quarter_start``.
+   * - 2
+     - A slip shortly before a valid gap: the confirming pilot lies after
+       the gap, so the slip outlived its next pilot.
+     - major
+     - When the confirming pilot is cut off by a gap, a restart or the
+       floor, the pilot decides alone.
+     - Not built yet (complete trg_slip): ``slip_gap_confirm``.
+   * - 3
+     - The lock flag of a word cannot be the state after its own pilots and
+       leave with the word within 32 clocks.
+     - major
+     - The lock flag of word n is the state after word n - K_FLAG,
+       K_FLAG = 8.
+     - The model comparison of ``out_lock`` in every test.
