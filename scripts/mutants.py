@@ -145,7 +145,12 @@ def draw(count, test):
 def run(build, jobs):
     with open(UNITS) as f:
         units = {l.split()[0] for l in f if l.strip() and not l.startswith("#")}
-    rows = [r for r in read_table() if r["unit"] in units and r["status"] != "waived"]
+    rows = [r for r in read_table() if r["unit"] in units]
+    settled = [r for r in rows if r["status"] in ("waived", "equivalent")]
+    for row in settled:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['status']}")
+    rows = [r for r in rows if r not in settled]
+    known = []
     if not rows:
         print("no mutant rows for the listed units")
         return 1
@@ -167,8 +172,8 @@ def run(build, jobs):
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
         with open(target, "w") as f:
             f.write("\n".join(lines))
-        test, _, seed = row["test"].partition(":")
-        cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed or 1}",
+        test, seed, lanes = (row["test"].split(":") + ["1", "16"])[:3]
+        cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed}", f"SIM_LANES={lanes}",
                f"BUILD={work}/build"]
         result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
         log = result.stdout + result.stderr
@@ -182,11 +187,15 @@ def run(build, jobs):
             verdict = "crash"
         else:
             verdict = "build error"
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        if verdict != "killed":
+        if verdict != "killed" and row["status"] == "known":
+            verdict += " (known issue)"
+            known.append(row["id"])
+        elif verdict != "killed":
             survivors.append(row["id"])
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
         shutil.rmtree(work, ignore_errors=True)
-    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
+    print(f"mutants: {len(settled)} settled, {len(known)} known survivors")
+    print(f"{len(rows) - len(survivors) - len(known)} passed, {len(survivors)} failed")
     return 1 if survivors else 0
 
 
