@@ -11,6 +11,7 @@ export TMPDIR := /tmp
 SIM_LANES ?= 16
 SIM_ARGS ?=
 SIM_SECONDS ?= 600
+MUTANT_JOBS ?= 4
 
 all: lint elab test
 
@@ -33,7 +34,7 @@ tables:
 	python3 scripts/gen_tables.py rtl/trg_tables_pkg.sv
 
 mutants:
-	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants
+	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
 
 sim: $(BUILD)/l$(SIM_LANES)/Vtb
 	@timeout $(SIM_SECONDS) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS) \

@@ -13,11 +13,12 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants_units.txt")
-HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus"
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\tnote"
 
 # fixed operator list, tried in order; the first that applies to a line is used
 OPERATORS = [
@@ -138,62 +139,67 @@ def draw(count, test):
                 line = src.read().splitlines()[int(number) - 1]
             old, new = mutate(line)
             f.write("\t".join([f"M{next_id:02d}", unit, path, number, kind,
-                               old.strip(), new.strip(), test, "open"]) + "\n")
+                               old.strip(), new.strip(), test, "open", ""]) + "\n")
             next_id += 1
+
+
+def run_row(row, build):
+    if row["test"] in ("", "none"):
+        return "no test"
+    work = tempfile.mkdtemp(prefix=row["id"] + "_", dir=build)
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
+                             check=True).stdout
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+    target = os.path.join(work, row["file"])
+    with open(target) as f:
+        lines = f.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        shutil.rmtree(work, ignore_errors=True)
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as f:
+        f.write("\n".join(lines))
+    test, seed, lanes = (row["test"].split(":") + ["1", "16"])[:3]
+    cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed}", f"SIM_LANES={lanes}",
+           f"BUILD={work}/build"]
+    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    if "TEST FAILED" in log:
+        return "killed"
+    if "TEST PASSED" in log:
+        return "survived"
+    if "TEST TIMEOUT" in log:
+        return "timeout"
+    if "TEST CRASHED" in log:
+        return "crash"
+    return "build error"
 
 
 def run(build, jobs):
     with open(UNITS) as f:
         units = {l.split()[0] for l in f if l.strip() and not l.startswith("#")}
     rows = [r for r in read_table() if r["unit"] in units]
-    settled = [r for r in rows if r["status"] in ("waived", "equivalent")]
-    for row in settled:
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['status']}")
-    rows = [r for r in rows if r not in settled]
-    known = []
     if not rows:
         print("no mutant rows for the listed units")
         return 1
     os.makedirs(build, exist_ok=True)
+    settled = [r for r in rows if r["status"] in ("waived", "equivalent")]
+    for row in settled:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['status']}: {row['note']}")
+    rows = [r for r in rows if r not in settled]
     survivors = []
-    for row in rows:
-        work = tempfile.mkdtemp(prefix=row["id"] + "_", dir=build)
-        archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
-                                 check=True).stdout
-        subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
-        target = os.path.join(work, row["file"])
-        with open(target) as f:
-            lines = f.read().split("\n")
-        index = int(row["line"]) - 1
-        if row["old"] not in lines[index]:
-            print(f"{row['id']} line is gone: {row['file']}:{row['line']}")
-            survivors.append(row["id"])
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        with open(target, "w") as f:
-            f.write("\n".join(lines))
-        test, seed, lanes = (row["test"].split(":") + ["1", "16"])[:3]
-        cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed}", f"SIM_LANES={lanes}",
-               f"BUILD={work}/build"]
-        result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if "TEST FAILED" in log:
-            verdict = "killed"
-        elif "TEST PASSED" in log:
-            verdict = "survived"
-        elif "TEST TIMEOUT" in log:
-            verdict = "timeout"
-        elif "TEST CRASHED" in log:
-            verdict = "crash"
-        else:
-            verdict = "build error"
+    known = []
+    with ThreadPoolExecutor(max(1, int(jobs))) as pool:
+        verdicts = list(pool.map(lambda r: run_row(r, build), rows))
+    for row, verdict in zip(rows, verdicts):
         if verdict != "killed" and row["status"] == "known":
             verdict += " (known issue)"
             known.append(row["id"])
         elif verdict != "killed":
             survivors.append(row["id"])
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        shutil.rmtree(work, ignore_errors=True)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {verdict}")
     print(f"mutants: {len(settled)} settled, {len(known)} known survivors")
     print(f"{len(rows) - len(survivors) - len(known)} passed, {len(survivors)} failed")
     return 1 if survivors else 0
@@ -207,7 +213,7 @@ def main():
     p.add_argument("--test", default="smoke")
     p = sub.add_parser("run")
     p.add_argument("--build", default="build/mutants")
-    p.add_argument("--jobs", default="2")
+    p.add_argument("--jobs", default="4")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.count, args.test)
