@@ -291,7 +291,7 @@ segment and, for every later symbol, changes by::
     u(n)  = u(n - 1) + 1   if delta < -16
     u(n)  = u(n - 1)       otherwise
 
-The unwrapped step is s(n) = delta - 32 * (u(n) - u(n - 1)), and s = 0 for the
+The unwrapped step is s(n) = delta + 32 * (u(n) - u(n - 1)), and s = 0 for the
 first symbol of a segment.
 
 Candidates. At pilot j with reported quadrant Qv and known quadrant Qp the

@@ -12,6 +12,7 @@
 #define LIGHT_SPEED 299792458.0
 #define FFT_SIZE 16384
 #define FFT_GUARD 2048
+#define MAX_STEPS 64
 
 typedef struct {
   double re;
@@ -56,6 +57,10 @@ typedef struct {
   double bits;
   double errors;
   double slips;
+  double turned;
+  double outlived;
+  double longest;
+  double bad_pilots;
   double snr_db;
   int used;
 } point_stats;
@@ -79,6 +84,10 @@ typedef struct {
   double phase;
   double carrier;
   long symbol_count;
+  long step_at[MAX_STEPS];
+  double step[MAX_STEPS];
+  int steps;
+  double gain;
   double cd;
   cd_filter *apply[2];
   cd_filter *comp[2];
@@ -102,6 +111,13 @@ typedef struct {
   int window_fill[2];
   double window_errors[2][4];
   int best[2];
+
+  /* rotation per pilot segment */
+  int segment_fill[2];
+  double segment_errors[2][4];
+  int segment_turn[2];
+  int segment_counted[2];
+  int segment_run[2];
 } channel_t;
 
 static const int levels_qpsk[2] = {-36, 36};
@@ -307,6 +323,7 @@ void *trg_channel_new(int lanes, int seed) {
   c->pending_size = 4 * FFT_SIZE + 4 * lanes;
   for (int p = 0; p < 2; p++) c->pending[p] = malloc(sizeof(cplx) * c->pending_size);
   c->best[0] = c->best[1] = -1;
+  c->gain = 1.0;
   c->stats[0].snr_db = c->snr_db;
   c->stats[0].used = 1;
   return c;
@@ -368,6 +385,22 @@ void trg_channel_set_dispersion(void *channel, double cd_ps_nm) {
     }
   }
   c->drop = cd_ps_nm != 0.0 ? FFT_GUARD : 0;
+}
+
+void trg_channel_set_step(void *channel, long symbol, double radians) {
+  channel_t *c = channel;
+  if (c->steps == MAX_STEPS || symbol < c->symbol_count) {
+    fprintf(stderr, "trg_channel: step at symbol %ld refused\n", symbol);
+    return;
+  }
+  c->step_at[c->steps] = symbol;
+  c->step[c->steps] = radians;
+  c->steps++;
+}
+
+void trg_channel_set_signal(void *channel, double gain) {
+  channel_t *c = channel;
+  c->gain = gain;
 }
 
 void trg_channel_set_point(void *channel, int point, int skip_words) {
@@ -458,6 +491,14 @@ static cplx rotate(cplx x, double angle) {
 /* phase noise, frequency offset and noise on one symbol time of both
  * polarizations, which share the local oscillator */
 static void oscillator(channel_t *c, cplx *x) {
+  for (int k = 0; k < c->steps; k++)
+    if (c->step_at[k] == c->symbol_count) {
+      c->phase += c->step[k];
+      c->steps--;
+      c->step_at[k] = c->step_at[c->steps];
+      c->step[k] = c->step[c->steps];
+      k--;
+    }
   double angle = c->phase + c->carrier;
   double sigma = 0.0;
   if (c->snr_db < 100.0) {
@@ -530,8 +571,8 @@ int trg_channel_next(void *channel, uint32_t *data, int *sof, uint32_t *pilot) {
     for (int i = 0; i < lanes; i++) {
       cplx tx[2];
       for (int p = 0; p < 2; p++) {
-        tx[p].re = w->tx[2 * (p * lanes + i)];
-        tx[p].im = w->tx[2 * (p * lanes + i) + 1];
+        tx[p].re = c->gain * w->tx[2 * (p * lanes + i)];
+        tx[p].im = c->gain * w->tx[2 * (p * lanes + i) + 1];
       }
       chain_symbol(c, tx);
     }
@@ -547,6 +588,11 @@ int trg_channel_next(void *channel, uint32_t *data, int *sof, uint32_t *pilot) {
     for (int p = 0; p < 2; p++) {
       int re = quantize(c->pending[p][i].re);
       int im = quantize(c->pending[p][i].im);
+      /* pilot received in another quadrant, a fair count only without
+         carrier rotation */
+      if (w->pilot[i] && (w->counted & 1) &&
+          ((re < 0) != (w->tx[2 * (p * lanes + i)] < 0) || (im < 0) != (w->tx[2 * (p * lanes + i) + 1] < 0)))
+        c->stats[w->point].bad_pilots += 1;
       uint32_t field = (uint32_t)(uint8_t)re | (uint32_t)(uint8_t)im << 8;
       int bit = (p * lanes + i) * 16;
       data[bit / 32] |= field << (bit % 32);
@@ -571,6 +617,29 @@ static int bit_errors(int format, int tx_level, int rx_value) {
   return __builtin_popcount((unsigned)(a ^ b));
 }
 
+/* a pilot closes the segment of payload symbols before it; ties go to the
+ * unturned constellation */
+static void close_segment(channel_t *c, int p, int counted, point_stats *st) {
+  int turn = 0;
+  if (c->segment_fill[p] == 0) return;
+  for (int r = 1; r < 4; r++)
+    if (c->segment_errors[p][r] < c->segment_errors[p][turn]) turn = r;
+  if (counted) {
+    if (turn != 0) st->turned += 1;
+    if (turn != 0 && turn == c->segment_turn[p] && c->segment_counted[p]) {
+      st->outlived += 1;
+      c->segment_run[p]++;
+      if (c->segment_run[p] > st->longest) st->longest = c->segment_run[p];
+    } else {
+      c->segment_run[p] = 0;
+    }
+  }
+  c->segment_turn[p] = turn;
+  c->segment_counted[p] = counted;
+  c->segment_fill[p] = 0;
+  memset(c->segment_errors[p], 0, sizeof(c->segment_errors[p]));
+}
+
 int trg_channel_receive(void *channel, int index, const uint32_t *data) {
   channel_t *c = channel;
   int lanes = c->lanes;
@@ -581,7 +650,10 @@ int trg_channel_receive(void *channel, int index, const uint32_t *data) {
   int bits = 2 * bits_per_axis(format);
   for (int p = 0; p < 2; p++) {
     for (int i = 0; i < lanes; i++) {
-      if (w->pilot[i]) continue;
+      if (w->pilot[i]) {
+        close_segment(c, p, w->counted & 1, st);
+        continue;
+      }
       int bit = (p * lanes + i) * 16;
       uint32_t field = (data[bit / 32] >> (bit % 32)) & 0xffffu;
       int rx_i = (int8_t)(field & 0xff);
@@ -597,10 +669,12 @@ int trg_channel_receive(void *channel, int index, const uint32_t *data) {
           st->errors += e;
         }
         c->window_errors[p][r] += e;
+        c->segment_errors[p][r] += e;
         int t = rot_i;
         rot_i = -rot_q;
         rot_q = t;
       }
+      c->segment_fill[p]++;
       if (++c->window_fill[p] == SLIP_WINDOW) {
         int best = 0;
         for (int r = 1; r < 4; r++)
@@ -622,6 +696,22 @@ double trg_channel_errors(void *channel, int point) {
 }
 
 double trg_channel_slips(void *channel, int point) { return ((channel_t *)channel)->stats[point].slips; }
+
+double trg_channel_turned(void *channel, int point) {
+  return ((channel_t *)channel)->stats[point].turned;
+}
+
+double trg_channel_outlived(void *channel, int point) {
+  return ((channel_t *)channel)->stats[point].outlived;
+}
+
+double trg_channel_longest(void *channel, int point) {
+  return ((channel_t *)channel)->stats[point].longest;
+}
+
+double trg_channel_bad_pilots(void *channel, int point) {
+  return ((channel_t *)channel)->stats[point].bad_pilots;
+}
 
 double trg_channel_snr(void *channel, int point) { return ((channel_t *)channel)->stats[point].snr_db; }
 

@@ -25,6 +25,14 @@ void trg_channel_set_phase(void *channel, double linewidth_hz,
                            double offset_hz, double phase0_rad);
 void trg_channel_set_dispersion(void *channel, double cd_ps_nm);
 
+/* phase step of radians added at a symbol time counted from the first symbol
+ * generated (word * lanes + lane without dispersion); up to 64 pending */
+void trg_channel_set_step(void *channel, long symbol, double radians);
+
+/* amplitude of the transmitted symbols from the next symbol generated; 0
+ * leaves noise only, or all-zero input with the noise off */
+void trg_channel_set_signal(void *channel, double gain);
+
 /* result bin of the words generated from now on, and how many of its first
  * words are left out of the error count */
 void trg_channel_set_point(void *channel, int point, int skip_words);
@@ -44,6 +52,16 @@ double trg_channel_bits(void *channel, int point);
 double trg_channel_errors(void *channel, int point);
 double trg_channel_slips(void *channel, int point);
 double trg_channel_snr(void *channel, int point);
+
+/* pilot segments whose payload best matches a turned constellation, pilots
+ * with the same turn on both sides (a slip that outlived the pilot), and the
+ * most pilots one turn outlived; counted per polarization */
+double trg_channel_turned(void *channel, int point);
+double trg_channel_outlived(void *channel, int point);
+double trg_channel_longest(void *channel, int point);
+
+/* pilots received outside the quadrant of their known value */
+double trg_channel_bad_pilots(void *channel, int point);
 
 /* AWGN theory with Gray mapping per axis and SNR over the payload points */
 double trg_ber_theory(int format, double snr_db);

@@ -184,7 +184,7 @@ int trg_bps_word(struct trg_core *core, int64_t index)
                     int delta = f - core->prev_fine[p];
                     int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
                     core->unwrap[p] += turn;
-                    sym->step[p] = delta - 32 * turn;
+                    sym->step[p] = delta + 32 * turn;
                 }
                 core->prev_fine[p] = f;
                 sym->u[p] = core->unwrap[p];

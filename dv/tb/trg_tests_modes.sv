@@ -2,14 +2,630 @@ package trg_tests_modes_pkg;
   import trg_dpi_pkg::*;
   import trg_tests_pkg::*;
   import trg_tests_regs_pkg::*;
+  import trg_stream_pkg::*;
+
+  import "DPI-C" function void trg_channel_set_step(chandle channel, longint symbol, real radians);
+  import "DPI-C" function void trg_channel_set_signal(chandle channel, real gain);
+  import "DPI-C" function real trg_channel_turned(chandle channel, int point);
+  import "DPI-C" function real trg_channel_outlived(chandle channel, int point);
+  import "DPI-C" function real trg_channel_longest(chandle channel, int point);
+  import "DPI-C" function real trg_channel_bad_pilots(chandle channel, int point);
+
+  localparam bit [11:0] REG_SLIPS_Y = 12'h044;
+  localparam bit [11:0] REG_CORR_X  = 12'h048;
+  localparam bit [11:0] REG_CORR_Y  = 12'h04c;
+  localparam bit [11:0] REG_LOSSES  = 12'h050;
+
+  localparam real PI = 3.14159265358979;
+  localparam real BAUD = 150e9;
+  localparam int FMAX = 22369;
+
+  localparam int EST_PILOT = 0;
+  localparam int EST_BPS = 1;
+  localparam int EST_BLIND = 2;
 
   class trg_mode_test extends trg_reg_test;
+    // BPS, LOOP and LOOP_INIT as written
+    int        phases = 16;
+    bit        sliding = 1'b1;
+    int        window = 32;
+    bit        joint = 1'b1;
+    bit        loop_enable = 1'b1;
+    int        gain_p = 5;
+    int        gain_i = 10;
+    int        loop_init = 0;
+
+    // output words as seen at the ports, numbered like the sent words
+    longint    out_words;
+    longint    slip_words[2][$];
+    longint    first_lock = -1;
+    bit        locked_out;
+    longint    lock_rises;
+
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
     endfunction
 
+    function bit [31:0] bps_register();
+      int code = window == 16 ? 0 : window == 32 ? 1 : 2;
+      return 32'(phases == 16) | 32'(sliding) << 1 | 32'(code) << 2 | 32'(joint) << 4;
+    endfunction
+
+    function bit [31:0] loop_register();
+      return 32'(loop_enable) | 32'(gain_p & 15) << 4 | 32'(gain_i & 15) << 8;
+    endfunction
+
+    task commit_modes(bit write_seeds = 1'b1);
+      reg_write(REG_BPS, bps_register());
+      reg_write(REG_LOOP, loop_register());
+      reg_write(REG_LOOP_INIT, 32'(loop_init) & 32'h00ff_ffff);
+      commit_set(write_seeds);
+    endtask
+
+    task start_modes();
+      stream.running = 1'b0;
+      apb.idle();
+      reset_both(4);
+      commit_modes();
+      stream.running = 1'b1;
+      reading = 1'b1;
+    endtask
+
+    function void modes_from_plusargs();
+      int value;
+      if ($value$plusargs("FORMAT=%d", value)) format = value;
+      if ($value$plusargs("EST=%d", value)) est_mode = value;
+      if ($value$plusargs("PHASES=%d", value)) phases = value;
+      if ($value$plusargs("SLIDING=%d", value)) sliding = value != 0;
+      if ($value$plusargs("WINDOW=%d", value)) window = value;
+      if ($value$plusargs("JOINT=%d", value)) joint = value != 0;
+      if ($value$plusargs("SPACING=%d", value)) spacing = value;
+      if ($value$plusargs("OFFSET=%d", value)) offset = value;
+      if ($value$plusargs("POL_AVG=%d", value)) pol_avg = value != 0;
+      if ($value$plusargs("GAIN_P=%d", value)) gain_p = value;
+      if ($value$plusargs("GAIN_I=%d", value)) gain_i = value;
+    endfunction
+
+    function string mode_text();
+      return $sformatf("format %0d est %0d phases %0d %s window %0d %s, S %0d offset %0d pol_avg %0d",
+                       format, est_mode, phases, sliding ? "sliding" : "block", window,
+                       joint ? "joint" : "per pol", spacing, offset, pol_avg);
+    endfunction
+
+    task watch_ports();
+      forever begin
+        @(negedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          locked_out = 1'b0;
+        end else if (vif.out_valid === 1'b1) begin
+          for (int p = 0; p < 2; p++) if (vif.out_slip[p] === 1'b1) slip_words[p].push_back(out_words);
+          if (vif.out_lock === 1'b1 && !locked_out) begin
+            lock_rises++;
+            if (first_lock < 0) first_lock = out_words;
+          end
+          locked_out = vif.out_lock === 1'b1;
+          out_words++;
+        end
+      end
+    endtask
+
+    // symbol time of a lane of a word still to be sent, no dispersion
+    function longint symbol_of(longint word, int lane);
+      return word * lanes + lane;
+    endfunction
+
+    // how far an averaging window can move a clean step
+    function int smear();
+      return sliding ? window / 4 : window;
+    endfunction
+
+    function int first_pilot_lane();
+      return offset % spacing;
+    endfunction
+
+    task wait_sent(longint word);
+      while (stream.words <= word) @(negedge vif.clk);
+    endtask
+
+    task await_lock(longint limit, string what);
+      longint target = stream.words + limit;
+      while (!locked_out && stream.words < target) @(negedge vif.clk);
+      if (!locked_out) fail($sformatf("no lock within %0d words %s", limit, what));
+    endtask
+
+    task read_counters(output bit [31:0] value[6]);
+      bit [11:0] list[6] = '{REG_SLIPS_X, REG_SLIPS_Y, REG_CORR_X, REG_CORR_Y, REG_LOSSES,
+                             REG_SUPERFRAMES};
+      reg_write(REG_CTRL, 32'h2, 4'h1);
+      foreach (list[k]) reg_read(list[k], value[k]);
+    endtask
+
+    function longint slips_between(int p, longint first, longint last);
+      longint count = 0;
+      foreach (slip_words[p][k]) if (slip_words[p][k] >= first && slip_words[p][k] <= last) count++;
+      return count;
+    endfunction
+
+    function void note_channel(int point, string what);
+      notes.push_back($sformatf(
+          "%s: %0.0f bits, %0.0f errors, %0d and %0d slip flags, %0.0f turned segments, %0.0f outlived pilots, longest %0.0f, %0.0f bad pilots received",
+          what, trg_channel_bits(channel, point), trg_channel_errors(channel, point),
+          slip_words[0].size(), slip_words[1].size(), trg_channel_turned(channel, point),
+          trg_channel_outlived(channel, point), trg_channel_longest(channel, point),
+          trg_channel_bad_pilots(channel, point)));
+    endfunction
+
+    // estimation modes
+
+    // one combination of the BPS fields from plusargs, with phase noise, a
+    // frequency offset and a turned start
+    task test_bps_mode();
+      real snr[3] = '{12.0, 18.0, 24.0};
+      real ber;
+      est_mode = EST_BPS;
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, snr[format > 2 ? 2 : format]);
+      trg_channel_set_phase(channel, 1e6, 20e6, 0.1 + 0.7 * trg_rng_below(setup, 9));
+      trg_channel_set_point(channel, 0, 8);
+      notes.push_back(mode_text());
+      start_modes();
+      run_words(scale);
+      drain();
+      note_channel(0, "stream");
+      if (trg_channel_bits(channel, 0) == 0) fail("no payload bit was counted");
+      ber = trg_channel_errors(channel, 0) / trg_channel_bits(channel, 0);
+      notes.push_back($sformatf("BER %0.3e, theory %0.3e", ber,
+                                trg_ber_theory(format, snr[format > 2 ? 2 : format])));
+      // a wrong quadrant or a wrong test angle shows as a BER of 0.1 or more
+      if (ber > 2e-2) fail($sformatf("BER %0.3e", ber));
+      if (est_mode != EST_BLIND && slip_words[0].size() + slip_words[1].size() != 0)
+        fail("slip flag outside blind mode");
+    endtask
+
+    // averaging windows cut by gaps of every kind, in both averaging modes
+    task test_bps_gaps();
+      est_mode = EST_BLIND;
+      window = 64;
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, 20.0);
+      trg_channel_set_phase(channel, 1e6, 10e6, 0.4);
+      notes.push_back(mode_text());
+      start_modes();
+      stream.gap_kind = GAP_PERIODIC;
+      stream.gap_period = 1;
+      stream.gap_length = 1;
+      run_words(scale / 4);
+      stream.gap_period = 3;
+      stream.gap_length = 2;
+      run_words(scale / 4);
+      stream.gap_kind = GAP_RANDOM;
+      stream.gap_percent = 30;
+      run_words(scale / 4);
+      stream.gap_kind = GAP_LONG;
+      stream.gap_percent = 5;
+      stream.long_gap_max = 2 * latency;
+      run_words(scale / 4);
+      stream.gap_kind = GAP_NONE;
+      drain();
+      note_channel(0, "stream");
+      if (trg_channel_bits(channel, 0) == 0) fail("no payload bit was counted");
+      if (trg_channel_errors(channel, 0) > 2e-2 * trg_channel_bits(channel, 0))
+        fail("BER above 2e-2");
+    endtask
+
+    // BPS fields and the estimation mode committed under traffic
+    task test_bps_commit();
+      int plan[8][6] = '{'{EST_BPS, 8, 0, 16, 1, FORMAT_QPSK},
+                         '{EST_BLIND, 16, 1, 64, 0, FORMAT_16QAM},
+                         '{EST_BPS, 16, 0, 32, 0, FORMAT_64QAM},
+                         '{EST_BLIND, 8, 1, 16, 1, FORMAT_QPSK},
+                         '{EST_PILOT, 16, 1, 32, 1, FORMAT_16QAM},
+                         '{EST_BLIND, 16, 0, 64, 1, FORMAT_64QAM},
+                         '{EST_BPS, 8, 1, 64, 0, FORMAT_16QAM},
+                         '{EST_BLIND, 8, 0, 32, 0, FORMAT_16QAM}};
+      sf_words = 8;
+      est_mode = EST_BPS;
+      trg_channel_set_noise(channel, 26.0);
+      trg_channel_set_phase(channel, 500e3, 5e6, 0.0);
+      start_modes();
+      run_words(sf_words + 3);
+      foreach (plan[k]) begin
+        est_mode = plan[k][0];
+        phases   = plan[k][1];
+        sliding  = plan[k][2] != 0;
+        window   = plan[k][3];
+        joint    = plan[k][4] != 0;
+        format   = plan[k][5];
+        spacing  = 32 << (k % 3);
+        offset   = (k * 37) % spacing;
+        commit_modes(1'b0);
+        run_words(2 * sf_words + trg_rng_below(rng, sf_words));
+      end
+      drain();
+    endtask
+
+    // slip correction
+
+    // phase noise strong enough for the unwrap to slip; every slip must be
+    // put right by the pilots, and a turn may outlive one pilot only where
+    // that pilot is itself received in error
+    task test_slip_noise();
+      real linewidth = 5e6;
+      real snr = 12.0;
+      bit [31:0] counters[6];
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      modes_from_plusargs();
+      void'($value$plusargs("LINEWIDTH=%f", linewidth));
+      void'($value$plusargs("SNR=%f", snr));
+      trg_channel_set_noise(channel, snr);
+      trg_channel_set_phase(channel, linewidth, 0.0, 0.0);
+      trg_channel_set_point(channel, 0, 48);
+      notes.push_back($sformatf("%s, %0.1f dB, %0.0f kHz", mode_text(), snr, linewidth / 1e3));
+      start_modes();
+      run_words(scale);
+      quiet_register_port();
+      read_counters(counters);
+      drain();
+      note_channel(0, "stream");
+      notes.push_back($sformatf("counters: slips %0d %0d, corrected %0d %0d, lock losses %0d",
+                                counters[0], counters[1], counters[2], counters[3], counters[4]));
+      if (slip_words[0].size() + slip_words[1].size() == 0) fail("no slip was declared");
+      if (trg_channel_longest(channel, 0) > 1)
+        fail($sformatf("a turn outlived %0.0f pilots", trg_channel_longest(channel, 0)));
+    endtask
+
+    // a phase step of a quarter turn and a visible eighth between two
+    // pilots, a pure quarter turn, and the eighth taken back
+    task test_slip_step();
+      longint word;
+      int lane;
+      bit [31:0] earlier[6];
+      bit [31:0] later[6];
+      longint expected;
+      real steps[3] = '{PI / 2 + PI / 8, -PI / 2, -PI / 8 - PI};
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, 24.0);
+      notes.push_back(mode_text());
+      start_modes();
+      await_lock(400, "before the steps");
+      trg_channel_set_point(channel, 1, 0);
+      foreach (steps[k]) begin
+        quiet_register_port();
+        read_counters(earlier);
+        word = stream.words + 4;
+        lane = first_pilot_lane() + spacing / 2 - 5 + 7 * k;
+        trg_channel_set_step(channel, symbol_of(word, lane), steps[k]);
+        run_words(word - stream.words + 8);
+        clocks(latency + 8);
+        read_counters(later);
+        reading = 1'b1;
+        notes.push_back($sformatf("step %0.3f rad at word %0d lane %0d: slips %0d %0d, corrected %0d %0d",
+                                  steps[k], word, lane, later[0] - earlier[0], later[1] - earlier[1],
+                                  later[2] - earlier[2], later[3] - earlier[3]));
+        // every symbol from the step up to its pilot is corrected; the
+        // averaging window moves the decision by a few symbols
+        expected = spacing - (lane - first_pilot_lane()) % spacing + 1;
+        for (int p = 0; p < 2; p++) begin
+          if (slips_between(p, word, word) != 1)
+            fail($sformatf("pol %0d: %0d slip flags on word %0d of the step", p,
+                           slips_between(p, word, word), word));
+          if (later[p] - earlier[p] != 1)
+            fail($sformatf("pol %0d: %0d slips counted for one step", p, later[p] - earlier[p]));
+          if (k != 1 && (int'(later[2+p] - earlier[2+p]) > expected + smear() ||
+                         int'(later[2+p] - earlier[2+p]) < expected - smear()))
+            fail($sformatf("pol %0d: %0d symbols corrected, %0d lie between the step and its pilot",
+                           p, later[2+p] - earlier[2+p], expected));
+          // a pure quarter turn moves no decision, so it may be placed anywhere in the segment
+          if (k == 1 && (later[2+p] - earlier[2+p] < 1 || later[2+p] - earlier[2+p] > spacing))
+            fail($sformatf("pol %0d: %0d symbols corrected in a segment of %0d", p,
+                           later[2+p] - earlier[2+p], spacing));
+        end
+        run_words(2 * sf_words);
+      end
+      drain();
+      note_channel(1, "after lock");
+      if (trg_channel_outlived(channel, 1) != 0)
+        fail($sformatf("%0.0f pilots outlived by a turn", trg_channel_outlived(channel, 1)));
+    endtask
+
+    // constellation turned by whole quarter turns from the first symbol, no
+    // noise and no offset: corrected at the first confirmed pilot
+    task test_slip_start();
+      int turns = 1;
+      est_mode = EST_BLIND;
+      modes_from_plusargs();
+      void'($value$plusargs("TURNS=%d", turns));
+      trg_channel_set_phase(channel, 0.0, 0.0, turns * PI / 2);
+      notes.push_back($sformatf("%s, %0d quarter turns", mode_text(), turns));
+      start_modes();
+      run_words(scale);
+      drain();
+      note_channel(0, "stream");
+      if (turns % 4 != 0) begin
+        if (slips_between(0, 0, 0) != 1 || slips_between(1, 0, 0) != 1)
+          fail("the first word does not carry the slip flags of the first pilot");
+        if (slip_words[0].size() != 1 || slip_words[1].size() != 1)
+          fail($sformatf("%0d and %0d slip flags, one each expected", slip_words[0].size(),
+                         slip_words[1].size()));
+      end
+      if (first_lock < 0) fail("no lock");
+      notes.push_back($sformatf("lock from word %0d", first_lock));
+      if (trg_channel_turned(channel, 0) != 0) fail("turned segments after the correction");
+      check_ber_zero();
+    endtask
+
+    // S = 128, offset 0: a step at lane 10 of a word followed by one idle
+    // clock, so the confirming pilot at lane 0 of the next word is not
+    // visible and the pilot at lane 128 decides alone
+    task test_slip_gap();
+      longint word;
+      bit [31:0] earlier[6];
+      bit [31:0] later[6];
+      real step = PI / 2 + PI / 8;
+      est_mode = EST_BLIND;
+      spacing = 128;
+      offset = 0;
+      modes_from_plusargs();
+      if ($test$plusargs("QUARTER")) step = PI / 2;
+      trg_channel_set_noise(channel, 24.0);
+      notes.push_back($sformatf("%s, step %0.3f rad", mode_text(), step));
+      start_modes();
+      await_lock(400, "before the step");
+      trg_channel_set_point(channel, 1, 0);
+      quiet_register_port();
+      read_counters(earlier);
+      word = stream.words + 4;
+      trg_channel_set_step(channel, symbol_of(word, 10), step);
+      wait_sent(word);
+      stream.gap_left = 1;
+      run_words(8);
+      clocks(latency + 8);
+      read_counters(later);
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      notes.push_back($sformatf("step at word %0d lane 10: slips %0d %0d, corrected %0d %0d", word,
+                                later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
+                                later[3] - earlier[3]));
+      for (int p = 0; p < 2; p++) begin
+        if (slips_between(p, word, word) != 1) fail($sformatf("pol %0d: no slip flag on word %0d", p, word));
+        if (slips_between(p, word + 1, word + 1) != 0)
+          fail($sformatf("pol %0d: slip flag on the word after the gap", p));
+        if (later[p] - earlier[p] != 1) fail($sformatf("pol %0d: %0d slips counted", p, later[p] - earlier[p]));
+        // a visible step is located exactly, a pure quarter turn anywhere in the segment
+        if (step != PI / 2 && (int'(later[2+p] - earlier[2+p]) > 119 + smear() ||
+                               int'(later[2+p] - earlier[2+p]) < 119 - smear()))
+          fail($sformatf("pol %0d: %0d symbols corrected, 119 lie between the step and its pilot", p,
+                         later[2+p] - earlier[2+p]));
+      end
+      drain();
+      note_channel(1, "after lock");
+      if (trg_channel_outlived(channel, 1) != 0)
+        fail($sformatf("%0.0f pilots outlived by a turn", trg_channel_outlived(channel, 1)));
+    endtask
+
+    // lone pilots turned by a quarter turn in the channel, at low SNR
+    // without phase noise. Outside blind mode nothing is declared. In blind
+    // mode a turned pilot may only add a slip where a neighbour is received
+    // in error too, so the words of turned pilots may carry the flags of
+    // other words plus those of such pairs, and far fewer than one each.
+    task test_false_slips();
+      real snr = 7.0;
+      bit strict;
+      longint turned_words[$];
+      longint word;
+      longint flagged;
+      longint others;
+      real rate;
+      real pair;
+      real expected;
+      real allowed;
+      bit [31:0] counters[6];
+      format = FORMAT_QPSK;
+      est_mode = EST_BLIND;
+      modes_from_plusargs();
+      void'($value$plusargs("SNR=%f", snr));
+      strict = $test$plusargs("STRICT");
+      trg_channel_set_noise(channel, snr);
+      trg_channel_set_point(channel, 0, 48);
+      notes.push_back($sformatf("%s, %0.1f dB", mode_text(), snr));
+      start_modes();
+      run_words(48);
+      while (stream.words < scale) begin
+        word = stream.words + 4;
+        trg_channel_set_step(channel, symbol_of(word, first_pilot_lane() + spacing * (word % (lanes / spacing))),
+                             PI / 2);
+        trg_channel_set_step(channel, symbol_of(word, first_pilot_lane() + spacing * (word % (lanes / spacing))) + 1,
+                             -PI / 2);
+        turned_words.push_back(word);
+        run_words(7 + trg_rng_below(rng, 5));
+      end
+      quiet_register_port();
+      read_counters(counters);
+      drain();
+      note_channel(0, "stream");
+      notes.push_back($sformatf("%0d lone pilots turned, counters: slips %0d %0d, corrected %0d %0d",
+                                turned_words.size(), counters[0], counters[1], counters[2], counters[3]));
+      if (turned_words.size() < 10) fail("too few turned pilots");
+      if (est_mode != EST_BLIND || strict) begin
+        if (slip_words[0].size() + slip_words[1].size() != 0)
+          fail($sformatf("%0d and %0d slip flags", slip_words[0].size(), slip_words[1].size()));
+      end else begin
+        for (int p = 0; p < 2; p++) begin
+          flagged = 0;
+          foreach (turned_words[k]) flagged += slips_between(p, turned_words[k], turned_words[k]);
+          others = slip_words[p].size() - flagged;
+          rate = real'(others) / real'(out_words - turned_words.size());
+          pair = (trg_channel_bad_pilots(channel, 0) - 2.0 * turned_words.size()) /
+                 (2.0 * (out_words - 48) * (lanes / spacing));
+          expected = (rate + pair) * turned_words.size();
+          allowed = expected + 3.0 * $sqrt(expected) + 1.0;
+          notes.push_back($sformatf("pol %0d: %0d of %0d words with a turned pilot flagged, %0.2f expected by chance",
+                                    p, flagged, turned_words.size(), expected));
+          if (flagged > allowed) fail($sformatf("pol %0d: turned pilots declared %0d slips", p, flagged));
+        end
+      end
+    endtask
+
+    // frequency loop
+
+    function real freq_hz(bit [31:0] value);
+      return real'(signed'(value)) * BAUD / 16777216.0;
+    endfunction
+
+    function int increment_of(real hz);
+      return int'(hz / BAUD * 16777216.0);
+    endfunction
+
+    // err >>> GAIN_I leaves the integrator alone for a positive error below
+    // 2^GAIN_I, so the loop settles only that close
+    function int dead_zone();
+      return (1 << gain_i) + 128;
+    endfunction
+
+    // runs words and reads FREQ every 8 words; acquisition is the first read
+    // from which every read stays within the tolerance
+    task track(real hz, longint words, int tolerance, string what, output longint acquired);
+      bit [31:0] value;
+      int target = increment_of(hz) > FMAX ? FMAX : increment_of(hz) < -FMAX ? -FMAX : increment_of(hz);
+      longint begin_words = stream.words;
+      longint end_words = stream.words + words;
+      acquired = -1;
+      while (stream.words < end_words) begin
+        run_words(8);
+        reg_read(REG_FREQ, value);
+        if (signed'(value) > FMAX || signed'(value) < -FMAX)
+          fail($sformatf("FREQ %0d beyond the clamp", signed'(value)));
+        if ((signed'(value) - target) > tolerance || (target - signed'(value)) > tolerance) acquired = -1;
+        else if (acquired < 0) acquired = stream.words - begin_words;
+      end
+      notes.push_back($sformatf("%s: %0.0f MHz, FREQ %0d (%0.2f MHz) target %0d, acquired after %0d words",
+                                what, hz / 1e6, signed'(value), freq_hz(value) / 1e6, target, acquired));
+      if (acquired < 0) fail($sformatf("%s: loop not within %0d of %0d after %0d words", what, tolerance,
+                                       target, words));
+    endtask
+
+    // steps and ramps of the offset through 0, +/-100 and +/-200 MHz
+    task test_freq_track();
+      real plan[] = '{100e6, -100e6, 200e6, -200e6, 0.0};
+      real from = 0.0;
+      int ramp_words = 1024;
+      int tolerance;
+      longint acquired;
+      est_mode = EST_PILOT;
+      modes_from_plusargs();
+      tolerance = dead_zone();
+      void'($value$plusargs("RAMP=%d", ramp_words));
+      trg_channel_set_noise(channel, 20.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
+      notes.push_back(mode_text());
+      start_modes();
+      track(0.0, scale, tolerance, "start", acquired);
+      foreach (plan[k]) begin
+        if ($test$plusargs("RAMPS")) begin
+          for (int w = 1; w <= ramp_words; w += 4) begin
+            trg_channel_set_phase(channel, 100e3, from + (plan[k] - from) * w / ramp_words, 0.0);
+            run_words(4);
+          end
+        end
+        trg_channel_set_phase(channel, 100e3, plan[k], 0.0);
+        track(plan[k], scale, tolerance, $sformatf("%s to", $test$plusargs("RAMPS") ? "ramp" : "step"), acquired);
+        from = plan[k];
+      end
+      drain();
+    endtask
+
+    // a long noise-only stretch, then signal at +200 MHz and S = 128
+    task test_freq_noise();
+      longint acquired;
+      longint rises;
+      est_mode = EST_PILOT;
+      spacing = 128;
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, 20.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
+      notes.push_back(mode_text());
+      start_modes();
+      track(0.0, scale / 2, dead_zone(), "before the stretch", acquired);
+      await_lock(400, "before the stretch");
+      trg_channel_set_signal(channel, 0.0);
+      trg_channel_set_point(channel, 1, 1 << 30);
+      track(0.0, 2 * scale, FMAX, "noise only", acquired);
+      if (locked_out) fail("lock held through the noise-only stretch");
+      rises = lock_rises;
+      trg_channel_set_signal(channel, 1.0);
+      trg_channel_set_phase(channel, 100e3, 200e6, 0.0);
+      trg_channel_set_point(channel, 2, scale);
+      track(200e6, 2 * scale, dead_zone(), "signal back", acquired);
+      if (lock_rises == rises || !locked_out) fail("no lock after the signal came back");
+      drain();
+      note_channel(2, "after reacquisition");
+      if (trg_channel_bits(channel, 2) == 0) fail("no bit counted after reacquisition");
+      if (trg_channel_errors(channel, 2) > 1e-4 * trg_channel_bits(channel, 2))
+        fail("bit errors after reacquisition");
+    endtask
+
+    // the loop restarts after a commit that disables it and one that enables
+    // it, and after a datapath reset
+    task test_freq_restart();
+      longint acquired;
+      real hz = 100e6;
+      est_mode = EST_PILOT;
+      spacing = 64;
+      modes_from_plusargs();
+      void'($value$plusargs("HZ=%f", hz));
+      trg_channel_set_noise(channel, 20.0);
+      trg_channel_set_phase(channel, 100e3, hz, 0.0);
+      notes.push_back(mode_text());
+      start_modes();
+      track(hz, scale, dead_zone(), "first", acquired);
+
+      loop_enable = 1'b0;
+      loop_init = increment_of(-50e6);
+      commit_modes(1'b0);
+      track(-50e6, scale / 4, 0, "disabled at LOOP_INIT", acquired);
+
+      loop_enable = 1'b1;
+      loop_init = 0;
+      commit_modes(1'b0);
+      track(hz, scale, dead_zone(), "enabled again", acquired);
+
+      // the active set returns to its defaults, so the set is committed again
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      vif.rst_n <= 1'b0;
+      clocks(3);
+      vif.rst_n <= 1'b1;
+      tables_written();
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      track(hz, scale, dead_zone(), "after a datapath reset", acquired);
+      drain();
+    endtask
+
     virtual task run_extra(output bit known);
-      super.run_extra(known);
+      fork
+        watch_ports();
+      join_none
+      known = 1'b1;
+      budget = 100 * longint'(scale) + 100000;
+      case (name)
+        "bps_mode":     test_bps_mode();
+        "bps_gaps":     test_bps_gaps();
+        "bps_commit":   test_bps_commit();
+        "slip_noise":   test_slip_noise();
+        "slip_step":    test_slip_step();
+        "slip_start":   test_slip_start();
+        "slip_gap":     test_slip_gap();
+        "false_slips":  test_false_slips();
+        "freq_track":   test_freq_track();
+        "freq_noise":   test_freq_noise();
+        "freq_restart": test_freq_restart();
+        default:        super.run_extra(known);
+      endcase
     endtask
   endclass
 
