@@ -41,6 +41,8 @@ DV_TESTS = \
 
 -include dv/tests_regs.mk dv/tests_modes.mk
 DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES)
+DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16)
+DV_RUNS = $(addprefix 256:,$(DV_TESTS)) $(addprefix 16:,$(DV_TESTS_16))
 
 # tests that fail today and are listed in the README as known issues; they run
 # and report, but do not fail the regression
@@ -57,21 +59,21 @@ $(BUILD)/l%/Vtb: $(DV_TB) $(DV_C) dv/model/trg_channel.h dv/model/trg_model.h $(
 build-256: $(BUILD)/l256/Vtb
 build-16: $(BUILD)/l16/Vtb
 
-test: $(BUILD)/l256/Vtb
-	@mkdir -p $(BUILD)/l256/logs
-	@printf '%s\n' $(DV_TESTS) | xargs -P $(DV_JOBS) -I{} sh -c '\
-		label=$$(echo {} | cut -d: -f1); test=$$(echo {} | cut -d: -f2); \
-		seed=$$(echo {} | cut -d: -f3); args=$$(echo {} | cut -d: -f4 | tr , " "); \
-		$(BUILD)/l256/Vtb +TEST=$$test +SEED=$$seed $$args +WORDS=$(DV_WORDS) \
-			> $(BUILD)/l256/logs/$$label.log 2>&1; \
-		if grep -q "^PASS " $(BUILD)/l256/logs/$$label.log; then echo "pass $$label"; \
+test: $(BUILD)/l256/Vtb $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
+	@mkdir -p $(BUILD)/logs
+	@printf '%s\n' $(DV_RUNS) | xargs -P $(DV_JOBS) -I{} sh -c '\
+		lanes=$$(echo {} | cut -d: -f1); label=$$(echo {} | cut -d: -f2); \
+		test=$$(echo {} | cut -d: -f3); seed=$$(echo {} | cut -d: -f4); \
+		args=$$(echo {} | cut -d: -f5 | tr , " "); log=$(BUILD)/logs/$$label.log; \
+		$(BUILD)/l$$lanes/Vtb +TEST=$$test +SEED=$$seed $$args +WORDS=$(DV_WORDS) > $$log 2>&1; \
+		if grep -q "^PASS " $$log; then echo "pass $$label"; \
 		elif echo " $(DV_KNOWN) " | grep -q " $$label "; then \
-			echo "known $$label: $$(grep -m1 -E "^FAIL|Error|error" $(BUILD)/l256/logs/$$label.log)"; \
-		else echo "FAIL $$label: $$(grep -m1 -E "^FAIL|Error|error" $(BUILD)/l256/logs/$$label.log)"; fi' \
-		| sort -k2 | tee $(BUILD)/l256/logs/summary
+			echo "known $$label: $$(grep -m1 -E "^FAIL|Error|error" $$log)"; \
+		else echo "FAIL $$label: $$(grep -m1 -E "^FAIL|Error|error" $$log)"; fi' \
+		| sort -k2 | tee $(BUILD)/logs/summary
 	@awk '$$1 == "pass" { p++ } $$1 == "FAIL" { f++ } $$1 == "known" { k++ } \
 		END { printf "known issues failing: %d\n%d passed, %d failed\n", k, p, f; exit f > 0 }' \
-		$(BUILD)/l256/logs/summary
+		$(BUILD)/logs/summary
 
 rsnr: $(BUILD)/l256/Vtb
 	@mkdir -p $(BUILD)/l256/logs
