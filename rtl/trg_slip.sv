@@ -10,31 +10,613 @@ module trg_slip
           trg_quad_if.src  quad,
           trg_stat_if.slip stat
 );
+  localparam int LOOK = la_slip(LANES);
   localparam int DEPTH = st_quad(LANES) - st_fine(LANES);
+  localparam int NSLOT = nslot(LANES);
+  localparam int GROUP = (LANES < 16) ? LANES : 16;
+  localparam int NGROUP = LANES / GROUP;
+  localparam int GLEVELS = $clog2(NGROUP);
+  localparam int LANE_W = $clog2(LANES);
+  localparam int POS_W = $clog2(GROUP);
+  localparam int STEP_W = IDX_W + 1;
+  localparam int NPILOT_W = $clog2(NSLOT + 1);
+  localparam int COUNT_W = 8;
+  localparam int SUM_W = $clog2(LANES + 128) + 1;
+  localparam int NCOUNT_W = 4;
+  localparam int CORR_W = 10;
 
-  // quadrant 0 and no slips on every word, so nothing of the word or the fine indices is read
+  // word fields needed after the step stage
+  typedef struct packed {
+    logic                             restart;
+    logic                             cut;
+    logic                             blind;
+    logic [MAG_W-1:0]                 floor;
+    logic [LANES-1:0]                 pilot;
+    logic [1:0][NSLOT-1:0][1:0]       pval;
+    logic [1:0][NSLOT-1:0][MAG_W-1:0] pmag;
+    logic [1:0][NSLOT-1:0][1:0]       pquad;
+    logic [NGROUP-1:0]                has;
+    logic [NGROUP-1:0][POS_W-1:0]     pos;
+    logic [NGROUP-1:0][NPILOT_W-1:0]  rank;
+    logic [NSLOT-1:0][NGROUP-1:0]     pick;
+    logic [NPILOT_W-1:0]              npilot;
+  } head_t;
+
+  // what the pilot decisions of other words need from this one
+  typedef struct packed {
+    logic                       restart;
+    logic                       cut;
+    logic                       blind;
+    logic [NPILOT_W-1:0]        npilot;
+    logic [1:0][NSLOT-1:0][1:0] cand;
+    logic [1:0][NSLOT-1:0]      pass;
+    logic [1:0][STEP_W-1:0]     lead;
+    logic [1:0][STEP_W-1:0]     trail;
+  } view_t;
+
+  // what the quadrant stage needs from this one
+  typedef struct packed {
+    logic                               blind;
+    logic [1:0][1:0]                    base;
+    logic [1:0]                         early;
+    logic [1:0][NSLOT-1:0][COUNT_W-1:0] count;
+    logic [NGROUP-1:0]                  has;
+    logic [NGROUP-1:0][POS_W-1:0]       pos;
+    logic [NGROUP-1:0][NPILOT_W-1:0]    rank;
+  } hold_t;
+
+  typedef struct packed {
+    logic              head;
+    logic [STEP_W-1:0] value;
+    logic [LANE_W-1:0] index;
+  } peak_t;
+
+  typedef struct packed {
+    logic              ends;
+    logic [STEP_W-1:0] value;
+  } tail_t;
+
+  function automatic peak_t peak_join(peak_t early, peak_t late);
+    peak_t joined;
+    joined.head = early.head | late.head;
+    if (late.head || late.value > early.value) begin
+      joined.value = late.value;
+      joined.index = late.index;
+    end else begin
+      joined.value = early.value;
+      joined.index = early.index;
+    end
+    return joined;
+  endfunction
+
+  function automatic tail_t tail_join(tail_t early, tail_t late);
+    tail_t joined;
+    joined.ends  = early.ends | late.ends;
+    joined.value = (early.ends || early.value >= late.value) ? early.value : late.value;
+    return joined;
+  endfunction
+
+  // pilot code {b1, b0} to its quadrant
+  function automatic logic [1:0] code_quadrant(logic [1:0] code);
+    return {code[1], code[1] ^ code[0]};
+  endfunction
+
+  // unused word fields
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
-  assign unused_fields = ^{
-    word.sof,
-    word.framed,
-    word.restart,
-    word.cut_after,
-    word.cfg,
-    word.sym,
-    word.pilot,
-    word.pval,
-    word.pmag,
-    fine.idx,
-    fine.pquad
-  };
+  assign unused_fields = ^{word.sof, word.sym, word.cfg};
   // verilator lint_on UNUSEDSIGNAL
 
-  // pilot-only decision
-  assign quad.quad = '0;
-  assign quad.slip = '0;
+  // stage 0: the word as it arrives
+  logic                                           blind_in;
+  logic  [NGROUP-1:0]                             has_in;
+  logic  [NGROUP-1:0][   POS_W-1:0]               pos_in;
+  logic  [ GLEVELS:0][  NGROUP-1:0][NPILOT_W-1:0] count_level;
+  logic  [NGROUP-1:0][NPILOT_W-1:0]               rank_in;
+  logic  [ NSLOT-1:0][  NGROUP-1:0]               pick_in;
+  head_t                                          head_in;
+  head_t                                          head;
+  logic  [       1:0][   IDX_W-1:0]               idx_context;
+  logic  [       1:0][   LANES-1:0][         1:0] turn;
+  logic  [       1:0][   LANES-1:0][  STEP_W-1:0] step;
+  logic                                           valid_step;
 
-  // slip events
+  assign blind_in = word.framed & (est_eff(word.cfg.est) == EST_BLIND);
+
+  // pilot groups and slots
+  always_comb begin
+    for (int group = 0; group < NGROUP; group++) begin
+      has_in[group] = |word.pilot[group*GROUP+:GROUP];
+      pos_in[group] = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        if (word.pilot[group*GROUP+lane]) pos_in[group] |= POS_W'(lane);
+      end
+      count_level[0][group] = NPILOT_W'(has_in[group]);
+    end
+  end
+
+  for (genvar level = 0; level < GLEVELS; level++) begin : g_count_level
+    localparam int SPAN = 1 << level;
+
+    always_comb begin
+      for (int group = 0; group < NGROUP; group++) begin
+        count_level[level+1][group] = count_level[level][group];
+        if (group >= SPAN) count_level[level+1][group] += count_level[level][group-SPAN];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < NGROUP; group++) begin
+      rank_in[group] = count_level[GLEVELS][group] - NPILOT_W'(has_in[group]);
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        pick_in[slot][group] = has_in[group] & (rank_in[group] == NPILOT_W'(slot));
+      end
+    end
+  end
+
+  assign head_in = '{
+          restart: word.restart,
+          cut: word.cut_after,
+          blind: blind_in,
+          floor: word.cfg.floor,
+          pilot: word.pilot,
+          pval: word.pval,
+          pmag: word.pmag,
+          pquad: fine.pquad,
+          has: has_in,
+          pos: pos_in,
+          rank: rank_in,
+          pick: pick_in,
+          npilot: count_level[GLEVELS][NGROUP-1]
+      };
+
+  always_ff @(posedge clk) begin
+    head <= head_in;
+  end
+
+  // fine index steps
+  for (genvar pol = 0; pol < 2; pol++) begin : g_step_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_step #(
+          .GROUP (GROUP),
+          .STEP_W(STEP_W)
+      ) u_step (
+          .clk(clk),
+          .idx(fine.idx[pol][group*GROUP+:GROUP]),
+          .idx_before((group == 0) ? idx_context[pol] : fine.idx[pol][(group*GROUP+LANES-1)%LANES]),
+          .restart((group == 0) && word.restart),
+          .turn(turn[pol][group*GROUP+:GROUP]),
+          .step(step[pol][group*GROUP+:GROUP])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idx_context <= {2{IDX_W'(ZERO_IDX)}};
+    end else if (word.valid) begin
+      idx_context <= {fine.idx[1][LANES-1], fine.idx[0][LANES-1]};
+    end
+  end
+
+  trg_valid_delay #(
+      .DEPTH(1)
+  ) u_valid_step (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (word.valid),
+      .dout (valid_step)
+  );
+
+  // stage 1: quarter-turn count and step location
+  logic  [      1:0][NGROUP-1:0][       1:0]      turn_total;
+  peak_t [      1:0][NGROUP-1:0]                  peak_total;
+  tail_t [      1:0][NGROUP-1:0]                  tail_total;
+  logic  [      1:0][NGROUP-1:0][       1:0]      turn_carry;
+  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      peak_carry_value;
+  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      peak_carry_index;
+  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      tail_carry;
+  logic  [GLEVELS:0][       1:0][NGROUP-1:0][1:0] turn_level;
+  peak_t [GLEVELS:0][       1:0][NGROUP-1:0]      peak_level;
+  tail_t [GLEVELS:0][       1:0][NGROUP-1:0]      tail_level;
+  logic  [      1:0][ LANES-1:0][       1:0]      turn_sum;
+  logic  [      1:0][ LANES-1:0]                  after;
+  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_lane;
+  logic  [      1:0][NGROUP-1:0][       1:0]      group_turn;
+  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      group_value;
+  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_index;
+  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      group_last_value;
+  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_last_index;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_scan #(
+          .GROUP (GROUP),
+          .FIRST (group * GROUP),
+          .LANE_W(LANE_W),
+          .STEP_W(STEP_W)
+      ) u_scan (
+          .turn            (turn[pol][group*GROUP+:GROUP]),
+          .step            (step[pol][group*GROUP+:GROUP]),
+          .pilot           (head.pilot[group*GROUP+:GROUP]),
+          .head            ((group == 0) || head.pilot[(group*GROUP+LANES-1)%LANES]),
+          .turn_total      (turn_total[pol][group]),
+          .peak_head       (peak_total[pol][group].head),
+          .peak_value      (peak_total[pol][group].value),
+          .peak_index      (peak_total[pol][group].index),
+          .tail_end        (tail_total[pol][group].ends),
+          .tail_value      (tail_total[pol][group].value),
+          .turn_carry      (turn_carry[pol][group]),
+          .peak_carry_value(peak_carry_value[pol][group]),
+          .peak_carry_index(peak_carry_index[pol][group]),
+          .tail_carry      (tail_carry[pol][group]),
+          .turn_sum        (turn_sum[pol][group*GROUP+:GROUP]),
+          .after           (after[pol][group*GROUP+:GROUP]),
+          .pilot_lane      (group_lane[pol][group]),
+          .pilot_turn      (group_turn[pol][group]),
+          .pilot_value     (group_value[pol][group]),
+          .pilot_index     (group_index[pol][group]),
+          .last_value      (group_last_value[pol][group]),
+          .last_index      (group_last_index[pol][group])
+      );
+    end
+  end
+
+  // carries across the groups
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int group = 0; group < NGROUP; group++) begin
+        turn_level[0][pol][group] = turn_total[pol][group];
+        peak_level[0][pol][group] = peak_total[pol][group];
+        tail_level[0][pol][group] = tail_total[pol][group];
+      end
+    end
+  end
+
+  for (genvar level = 0; level < GLEVELS; level++) begin : g_carry_level
+    localparam int SPAN = 1 << level;
+
+    always_comb begin
+      for (int pol = 0; pol < 2; pol++) begin
+        for (int group = 0; group < NGROUP; group++) begin
+          if (group >= SPAN) begin
+            turn_level[level+1][pol][group] =
+                turn_level[level][pol][group] + turn_level[level][pol][group-SPAN];
+            peak_level[level+1][pol][group] =
+                peak_join(peak_level[level][pol][group-SPAN], peak_level[level][pol][group]);
+          end else begin
+            turn_level[level+1][pol][group] = turn_level[level][pol][group];
+            peak_level[level+1][pol][group] = peak_level[level][pol][group];
+          end
+          if (group + SPAN < NGROUP) begin
+            tail_level[level+1][pol][group] =
+                tail_join(tail_level[level][pol][group], tail_level[level][pol][group+SPAN]);
+          end else begin
+            tail_level[level+1][pol][group] = tail_level[level][pol][group];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int group = 0; group < NGROUP; group++) begin
+        if (group == 0) begin
+          turn_carry[pol][group]       = '0;
+          peak_carry_value[pol][group] = '0;
+          peak_carry_index[pol][group] = '0;
+        end else begin
+          turn_carry[pol][group]       = turn_level[GLEVELS][pol][group-1];
+          peak_carry_value[pol][group] = peak_level[GLEVELS][pol][group-1].value;
+          peak_carry_index[pol][group] = peak_level[GLEVELS][pol][group-1].index;
+        end
+        if (group == NGROUP - 1) tail_carry[pol][group] = '0;
+        else tail_carry[pol][group] = tail_level[GLEVELS][pol][group+1].value;
+      end
+    end
+  end
+
+  // pilot slots, candidates and the open segment
+  logic [1:0][        1:0]              turn_context;
+  logic [1:0][ STEP_W-1:0]              peak_context;
+  logic [1:0][COUNT_W-1:0]              count_context;
+  logic [1:0][        1:0]              base;
+  logic [1:0][ STEP_W-1:0]              open_peak;
+  logic [1:0][COUNT_W-1:0]              open_count;
+  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] slot_lane;
+  logic [1:0][  NSLOT-1:0][        1:0] slot_turn;
+  logic [1:0][  NSLOT-1:0][ STEP_W-1:0] slot_value;
+  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] slot_index;
+  logic [1:0][  NSLOT-1:0][        1:0] cand;
+  logic [1:0][  NSLOT-1:0]              pass;
+  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count;
+  logic [1:0][ STEP_W-1:0]              lead;
+  logic [1:0]                           early;
+  logic [1:0][ STEP_W-1:0]              last_value;
+  logic [1:0][ LANE_W-1:0]              last_index;
+  logic [1:0][  SUM_W-1:0]              last_count;
+  logic [1:0][ STEP_W-1:0]              trail;
+  logic [1:0][COUNT_W-1:0]              trail_count;
+  logic [1:0][        1:0]              turn_end;
+  logic                                 last_pilot;
+
+  assign last_pilot = head.pilot[LANES-1];
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      base[pol]       = head.restart ? 2'd0 : turn_context[pol];
+      open_peak[pol]  = head.restart ? '0 : peak_context[pol];
+      open_count[pol] = head.restart ? '0 : count_context[pol];
+
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        slot_lane[pol][slot]  = '0;
+        slot_turn[pol][slot]  = '0;
+        slot_value[pol][slot] = '0;
+        slot_index[pol][slot] = '0;
+        for (int group = 0; group < NGROUP; group++) begin
+          if (head.pick[slot][group]) begin
+            slot_lane[pol][slot] |= group_lane[pol][group];
+            slot_turn[pol][slot] |= group_turn[pol][group];
+            slot_value[pol][slot] |= group_value[pol][group];
+            slot_index[pol][slot] |= group_index[pol][group];
+          end
+        end
+        cand[pol][slot] = head.pquad[pol][slot] - code_quadrant(head.pval[pol][slot]) - base[pol] -
+            slot_turn[pol][slot];
+        pass[pol][slot] = head.pmag[pol][slot] >= head.floor;
+        count[pol][slot] = COUNT_W'(SUM_W'(slot_lane[pol][slot]) + SUM_W'(1) -
+                                    SUM_W'(slot_index[pol][slot]));
+      end
+
+      last_value[pol] = group_last_value[pol][NGROUP-1];
+      last_index[pol] = group_last_index[pol][NGROUP-1];
+      lead[pol] = (head.npilot != '0) ? slot_value[pol][0] : last_value[pol];
+      early[pol] = lead[pol] <= open_peak[pol];
+
+      // the first segment reaches back into the words before when its largest step lies there
+      if (early[pol]) begin
+        count[pol][0] = COUNT_W'(SUM_W'(slot_lane[pol][0]) + SUM_W'(1) + SUM_W'(open_count[pol]));
+      end
+
+      last_count[pol] = SUM_W'(LANES) - SUM_W'(last_index[pol]);
+      if (head.npilot != '0) begin
+        trail[pol] = last_pilot ? '0 : last_value[pol];
+        trail_count[pol] = last_pilot ? '0 : COUNT_W'(last_count[pol]);
+      end else if (early[pol]) begin
+        trail[pol] = open_peak[pol];
+        trail_count[pol] = COUNT_W'(SUM_W'(open_count[pol]) + SUM_W'(LANES));
+      end else begin
+        trail[pol] = last_value[pol];
+        trail_count[pol] = COUNT_W'(last_count[pol]);
+      end
+      if (head.cut) trail_count[pol] = '0;
+
+      turn_end[pol] = base[pol] + turn_level[GLEVELS][pol][NGROUP-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_context  <= '0;
+      peak_context  <= '0;
+      count_context <= '0;
+    end else if (valid_step) begin
+      turn_context  <= turn_end;
+      peak_context  <= trail;
+      count_context <= trail_count;
+    end
+  end
+
+  // pilot decisions over the word and the look-ahead words
+  view_t                                           view_in;
+  view_t [LOOK-1:0]                                view_pipe;
+  view_t [  LOOK:0]                                window;
+  logic                                            valid_decide;
+  logic  [LOOK-1:0]                                window_cut;
+  logic  [  LOOK:0][NPILOT_W-1:0]                  window_npilot;
+  logic  [     1:0][      LOOK:0][ NSLOT-1:0][1:0] window_cand;
+  logic  [     1:0][      LOOK:0][ NSLOT-1:0]      window_pass;
+  logic  [     1:0][      LOOK:1][STEP_W-1:0]      window_lead;
+  logic  [     1:0][     NSLOT:0][       1:0]      offset_before;
+  logic  [     1:0][     NSLOT:0][       1:0]      offset_after;
+  logic  [     1:0][   NSLOT-1:0]                  accept;
+
+  assign view_in = '{
+          restart: head.restart,
+          cut: head.cut,
+          blind: head.blind,
+          npilot: head.npilot,
+          cand: cand,
+          pass: pass,
+          lead: lead,
+          trail: trail
+      };
+
+  always_ff @(posedge clk) begin
+    view_pipe[0] <= view_in;
+    for (int stage = 1; stage < LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
+  end
+
+  assign window[LOOK] = view_in;
+
+  for (genvar ahead = 0; ahead <= LOOK; ahead++) begin : g_window
+    if (ahead < LOOK) begin : g_held
+      assign window[ahead] = view_pipe[LOOK-1-ahead];
+      assign window_cut[ahead] = window[ahead].cut;
+    end
+    if (ahead > 0) begin : g_ahead
+      assign window_lead[0][ahead] = window[ahead].lead[0];
+      assign window_lead[1][ahead] = window[ahead].lead[1];
+    end
+    assign window_npilot[ahead]  = window[ahead].npilot;
+    assign window_cand[0][ahead] = window[ahead].cand[0];
+    assign window_cand[1][ahead] = window[ahead].cand[1];
+    assign window_pass[0][ahead] = window[ahead].pass[0];
+    assign window_pass[1][ahead] = window[ahead].pass[1];
+  end
+
+  trg_valid_delay #(
+      .DEPTH(LOOK + 1)
+  ) u_valid_decide (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (word.valid),
+      .dout (valid_decide)
+  );
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_decide_pol
+    trg_slip_decide #(
+        .LANES (LANES),
+        .STEP_W(STEP_W)
+    ) u_decide (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .valid        (valid_decide),
+        .restart      (window[0].restart),
+        .blind        (window[0].blind),
+        .cut          (window_cut),
+        .npilot       (window_npilot),
+        .cand         (window_cand[pol]),
+        .pass         (window_pass[pol]),
+        .lead         (window_lead[pol]),
+        .trail        (window[0].trail[pol]),
+        .offset_before(offset_before[pol]),
+        .offset_after (offset_after[pol]),
+        .accept       (accept[pol])
+    );
+  end
+
+  // per-lane results wait for the decisions
+  hold_t                       hold_in;
+  hold_t                       hold;
+  logic  [1:0][LANES-1:0][2:0] lane_in;
+  logic  [1:0][LANES-1:0][2:0] lane_hold;
+
+  assign hold_in = '{
+          blind: head.blind,
+          base: base,
+          early: early,
+          count: count,
+          has: head.has,
+          pos: head.pos,
+          rank: head.rank
+      };
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_in[pol][lane] = {after[pol][lane], turn_sum[pol][lane]};
+      end
+    end
+  end
+
+  trg_delay #(
+      .W    ($bits(hold_t)),
+      .DEPTH(LOOK + 1)
+  ) u_hold (
+      .clk (clk),
+      .din (hold_in),
+      .dout(hold)
+  );
+
+  trg_delay #(
+      .W    (2 * LANES * 3),
+      .DEPTH(LOOK + 1)
+  ) u_lane_hold (
+      .clk (clk),
+      .din (lane_in),
+      .dout(lane_hold)
+  );
+
+  // quadrants
+  logic [1:0][NGROUP-1:0][1:0] before_here;
+  logic [1:0][NGROUP-1:0][1:0] after_here;
+  logic [1:0][NGROUP-1:0][1:0] before_next;
+  logic [1:0][NGROUP-1:0][1:0] after_next;
+  logic [1:0][ LANES-1:0][1:0] lane_turn;
+  logic [1:0][ LANES-1:0]      lane_after;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_turn[pol][lane]  = lane_hold[pol][lane][1:0];
+        lane_after[pol][lane] = lane_hold[pol][lane][2];
+      end
+      for (int group = 0; group < NGROUP; group++) begin
+        before_here[pol][group] = '0;
+        after_here[pol][group]  = '0;
+        before_next[pol][group] = '0;
+        after_next[pol][group]  = '0;
+        for (int entry = 0; entry <= NSLOT; entry++) begin
+          if (hold.rank[group] == NPILOT_W'(entry)) begin
+            before_here[pol][group] |= offset_before[pol][entry];
+            after_here[pol][group] |= offset_after[pol][entry];
+          end
+          if (hold.rank[group] + NPILOT_W'(1) == NPILOT_W'(entry)) begin
+            before_next[pol][group] |= offset_before[pol][entry];
+            after_next[pol][group] |= offset_after[pol][entry];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_quad_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_quad #(
+          .GROUP(GROUP),
+          .POS_W(POS_W)
+      ) u_quad (
+          .clk        (clk),
+          .blind      (hold.blind),
+          .base       (hold.base[pol]),
+          .early      (hold.early[pol]),
+          .first      (hold.rank[group] == '0),
+          .has_pilot  (hold.has[group]),
+          .pilot_pos  (hold.pos[group]),
+          .turn_sum   (lane_turn[pol][group*GROUP+:GROUP]),
+          .after      (lane_after[pol][group*GROUP+:GROUP]),
+          .before_here(before_here[pol][group]),
+          .after_here (after_here[pol][group]),
+          .before_next(before_next[pol][group]),
+          .after_next (after_next[pol][group]),
+          .quad       (quad.quad[pol][group*GROUP+:GROUP])
+      );
+    end
+  end
+
+  // slip flags and counts
+  logic [1:0]               slip_next;
+  logic [1:0][NCOUNT_W-1:0] slip_count_next;
+  logic [1:0][  CORR_W-1:0] corr_count_next;
+  logic [1:0]               slip_flag;
+  logic [1:0][NCOUNT_W-1:0] slip_count;
+  logic [1:0][  CORR_W-1:0] corr_count;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      slip_next[pol] = |accept[pol];
+      slip_count_next[pol] = '0;
+      corr_count_next[pol] = '0;
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        slip_count_next[pol] += NCOUNT_W'(accept[pol][slot]);
+        if (accept[pol][slot]) corr_count_next[pol] += CORR_W'(hold.count[pol][slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slip_flag  <= slip_next;
+    slip_count <= slip_count_next;
+    corr_count <= corr_count_next;
+  end
+
+  assign quad.slip = slip_flag;
+  assign stat.slip_count = slip_count;
+  assign stat.corr_count = corr_count;
+
   trg_valid_delay #(
       .DEPTH(DEPTH)
   ) u_valid (
@@ -52,7 +634,4 @@ module trg_slip
       .din (word.seq),
       .dout(stat.slip_seq)
   );
-
-  assign stat.slip_count = '0;
-  assign stat.corr_count = '0;
 endmodule

@@ -29,6 +29,10 @@ rtl/trg_pilot_est.sv
 rtl/trg_pilot_est_product.sv
 rtl/trg_pilot_est_slope.sv
 rtl/trg_sincos.sv
+rtl/trg_slip_step.sv
+rtl/trg_slip_scan.sv
+rtl/trg_slip_decide.sv
+rtl/trg_slip_quad.sv
 rtl/trg_slip.sv
 rtl/trg_valid_delay.sv
 rtl/trg_top.sv

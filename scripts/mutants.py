@@ -61,7 +61,8 @@ UNIT_FILES = {
                  "rtl/trg_fo_lanes.sv"],
     "interp": ["rtl/trg_interp.sv", "rtl/trg_interp_group.sv"],
     "bps": ["rtl/trg_bps.sv"],
-    "slip": ["rtl/trg_slip.sv"],
+    "slip": ["rtl/trg_slip.sv", "rtl/trg_slip_step.sv", "rtl/trg_slip_scan.sv",
+             "rtl/trg_slip_decide.sv", "rtl/trg_slip_quad.sv"],
     "comp": ["rtl/trg_comp.sv", "rtl/trg_comp_group.sv", "rtl/trg_comp_power.sv"],
     "csr": ["rtl/trg_csr.sv", "rtl/trg_csr_lock.sv"],
 }

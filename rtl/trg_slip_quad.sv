@@ -1,0 +1,39 @@
+module trg_slip_quad #(
+    parameter int GROUP = 16,
+    parameter int POS_W = 4
+) (
+    input  logic                  clk,
+    input  logic                  blind,
+    input  logic [      1:0]      base,
+    input  logic                  early,
+    input  logic                  first,
+    input  logic                  has_pilot,
+    input  logic [POS_W-1:0]      pilot_pos,
+    input  logic [GROUP-1:0][1:0] turn_sum,
+    input  logic [GROUP-1:0]      after,
+    input  logic [      1:0]      before_here,
+    input  logic [      1:0]      after_here,
+    input  logic [      1:0]      before_next,
+    input  logic [      1:0]      after_next,
+    output logic [GROUP-1:0][1:0] quad
+);
+  logic [GROUP-1:0]      past;
+  logic [GROUP-1:0]      late;
+  logic [GROUP-1:0][1:0] offset;
+  logic [GROUP-1:0][1:0] quad_next;
+
+  // lanes past the group's pilot belong to the next pilot
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
+      late[lane] = after[lane] | (first & ~past[lane] & early);
+      if (past[lane]) offset[lane] = late[lane] ? after_next : before_next;
+      else offset[lane] = late[lane] ? after_here : before_here;
+      quad_next[lane] = blind ? base + turn_sum[lane] + offset[lane] : 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    quad <= quad_next;
+  end
+endmodule
