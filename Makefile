@@ -1,6 +1,6 @@
 BUILD ?= build
 LINT_LANES ?= 256 16 4
-ELAB_LANES ?= 16 4
+ELAB_LANES ?= 256 16 4
 RTL_F := rtl/trg_top.f
 RTL_SRC := $(shell cat $(RTL_F))
 export TMPDIR := /tmp
