@@ -6,8 +6,7 @@ in it. The first round worked concrete cases through the plan in ordinary
 operation, at limits and errors, and against the budgets. The second round
 read the revised plan against the requirements. Each finding below names the
 test or run that covers it. Tests are top-level tests at LANES = 256 run by
-``make test`` unless stated. A finding whose unit is not built yet names the
-test planned for it in the test plan of the verification chapter.
+``make test`` unless stated.
 
 First round
 -----------
@@ -45,7 +44,10 @@ First round
      - A new quadrant needs the next pilot's confirmation and the pilot
        floor. Slip correction runs in blind mode only, where a quadrant
        ambiguity exists.
-     - Not built yet (complete trg_slip): ``slip_lone_pilot``.
+     - ``false_slips_qpsk7_blind``, ``false_slips_qpsk7_pb``,
+       ``false_slips_16qam8_blind``, ``false_slips_16qam8_pb``,
+       ``false_slips_block_two_pilots``, ``false_slips_block_qpsk7``. They
+       fail until the complete BPS unit lands (known issue).
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -58,13 +60,17 @@ First round
        as good, so all-zero input never dropped lock.
      - major
      - Lock windows count 2^k known pilots.
-     - Not run yet: ``lock_zero_l16``.
+     - ``regs_lock_zero_s128`` and, at LANES = 16, ``regs16_lock_zero_s128``
+       (no lock before the first superframe start, loss and reacquisition).
    * - 6
      - All-zero input declared about 12 slips per word and saturated the
        counters.
      - major
      - Pilot floor, counting only while locked, and a clear command.
-     - Not run yet: ``lock_zero``, ``noise_counters``.
+     - ``regs_lock_zero``, ``regs_counters_idle`` and, at LANES = 16,
+       ``regs16_counters_idle_s128`` in pilot-only mode. The slip storm itself
+       needs blind mode: ``slip_noise_16qam`` (known issue until the complete
+       BPS unit lands).
    * - 7
      - After a long noise-only stretch the loop integrator walked to about
        1 GHz and settled on an alias when signal returned at +200 MHz and
@@ -72,7 +78,8 @@ First round
      - major
      - Integrator and increment clamp at +/-200 MHz; the loop is
        reinitialized after every run of bad windows while out of lock.
-     - Not run yet: ``loop_noise_200``.
+     - ``freq_noise_s128`` (6000 noise-only words, then +200 MHz at
+       S = 128: FREQ stays within range and lock returns).
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
@@ -101,16 +108,17 @@ First round
      - minor
      - One 32-entry table in pi/64 steps shared by BPS and the final
        derotation.
-     - ``rotation_table`` reaches only index 16 in pilot-only mode; the other
-       entries need the complete BPS unit.
+     - ``rotation_table`` reaches only index 16 in pilot-only mode; the
+       ``bps_*`` tests reach the other entries once the complete BPS unit
+       lands (known issue).
    * - 12
      - After a restart the first word's estimate differences span 192
        symbols, which needed a divide.
      - minor
      - A word whose differences do not span exactly max(LANES, S) symbols
        gives zero slope error.
-     - Every test through the model comparison of the loop's output; a
-       directed test is not written yet.
+     - ``freq_restart`` (commit and datapath reset), through the model
+       comparison of every output word.
 
 Second round
 ------------
@@ -131,18 +139,23 @@ Second round
      - major
      - The step only locates a slip. With no step the new offset applies
        from the first symbol of the segment.
-     - Not built yet (complete trg_slip): ``slip_quarter_start``.
+     - ``slip_start_quarter``, ``slip_start_half_s128``,
+       ``slip_start_three_block``. The rule is in trg_slip and the model; the
+       tests fail until the complete BPS unit lands (known issue).
    * - 2
      - A slip shortly before a valid gap: the confirming pilot lies after
        the gap, so the slip outlived its next pilot.
      - major
      - When the confirming pilot is cut off by a gap, a restart or the
        floor, the pilot decides alone.
-     - Not built yet (complete trg_slip): ``slip_gap_confirm``.
+     - ``slip_gap_s128``, ``slip_gap_quarter``. The rule is in trg_slip and
+       the model; the tests fail until the complete BPS unit lands (known
+       issue).
    * - 3
      - The lock flag of a word cannot be the state after its own pilots and
        leave with the word within 32 clocks.
      - major
      - The lock flag of word n is the state after word n - K_FLAG,
        K_FLAG = 8.
-     - The model comparison of ``out_lock`` in every test.
+     - The model comparison of ``out_lock`` in every test, with lock gained
+       and lost in ``regs_lock_zero``.

@@ -93,23 +93,36 @@ Test plan
      - 16QAM BER against AWGN theory with phase noise off.
    * - ``rsnr``
      - RSNR cost in pilot-only mode (outside the regression).
-   * - ``lock_zero``, ``lock_zero_l16``
-     - All-zero input with loss of lock and reacquisition, at LANES = 256
-       and at LANES = 16 with S = 128 (planned).
-   * - ``noise_counters``
+   * - ``lock_loss``
+     - All-zero input with loss of lock and reacquisition, at LANES = 256 and
+       at LANES = 16 with S = 128, and no lock before the first superframe
+       start.
+   * - ``counters_idle``
      - All-zero and noise-only input leave the counters unchanged while out
-       of lock (planned).
-   * - ``regs_map``, ``regs_collide``
-     - Reset values, access types, strobes, reserved encodings and every
-       collision of the interface chapter (planned).
-   * - ``bps_sweep``
-     - Every combination of BPS phases, span, averaging, window and joint
-       or per-polarization sums in all formats (planned).
-   * - ``slip_directed``, ``slip_quarter_start``, ``slip_gap_confirm``,
-       ``slip_lone_pilot``
-     - A quarter-turn step corrected back to its location, a constellation
-       turned from the start, a slip before a gap, and no false slip from a
-       lone bad pilot (planned).
-   * - ``loop_steps``, ``loop_noise_200``
-     - Frequency steps and ramps up to +/-200 MHz at every spacing, and
-       reacquisition after a long noise-only stretch (planned).
+       of lock.
+   * - ``resets``
+     - Each reset alone, both together and overlapping, with an access in the
+       first cycle after each.
+   * - ``commit_fields``, ``collisions``, ``registers``
+     - Commits of every mode register under traffic, every collision of the
+       interface chapter that the ports can produce, reset values, access
+       types, strobes and reserved encodings, all through the C register
+       header.
+   * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
+     - Every value of every BPS field in all formats, gaps inside averaging
+       windows, and commits of BPS fields under traffic.
+   * - ``slip_noise``, ``slip_step``, ``slip_start``, ``slip_gap``
+     - Real slips from phase noise, a directed step corrected back to its
+       location, a constellation turned from the start, and a slip before a
+       gap whose confirming pilot is cut off.
+   * - ``false_slips``
+     - No false slip from a lone bad pilot at QPSK 7 dB and 16QAM 8 dB, and
+       none from two pilots in one block.
+   * - ``freq_track``, ``freq_noise``, ``freq_restart``
+     - Frequency steps and ramps through 0, +/-100 and +/-200 MHz at every
+       spacing, reacquisition at +200 MHz and S = 128 after a long
+       noise-only stretch, and restarts after a commit and a datapath reset.
+
+The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track and trg_comp
+are bound in every test. The checkers of trg_ingress and trg_interp are not
+bound yet, because their ports name internal signals.
