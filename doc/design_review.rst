@@ -140,8 +140,8 @@ Second round
      - The step only locates a slip. With no step the new offset applies
        from the first symbol of the segment.
      - ``slip_start_quarter``, ``slip_start_half_s128``,
-       ``slip_start_three_block``. The rule is in trg_slip and the model; the
-       tests fail until the complete BPS unit lands (known issue).
+       ``slip_start_three_block`` (one, two and three quarter turns from the
+       first symbol, no noise).
    * - 2
      - A slip shortly before a valid gap: the confirming pilot lies after
        the gap, so the slip outlived its next pilot.

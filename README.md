@@ -81,11 +81,13 @@ mode unless stated.
   its window sums chain several carry-propagate adds in one stage, and its
   LANES = 256 Verilator model did not compile in useful time. Until it lands,
   the pilot and BPS mode and the blind mode do not match the model, and the
-  30 `bps_*`, `slip_*` and `false_slips_*` tests listed in
-  `dv/known_failures.txt` fail.
-- `trg_slip` is complete but has been checked against the model only with a
-  stand-in fine index at LANES = 16 and 4 (and five of six long runs at 256),
-  because the blind mode needs the complete BPS unit. One run at LANES = 256
+  27 `bps_*`, `slip_*` and `false_slips_*` tests listed in
+  `dv/known_failures.txt` fail. The three `slip_start_*` tests pass, because
+  without noise the complete unit would also pick the zero angle.
+- `trg_slip` is complete but, apart from the `slip_start_*` tests, has been
+  checked against the model only with a stand-in fine index at LANES = 16
+  and 4 (and five of six long runs at 256), because the blind mode needs the
+  complete BPS unit. One run at LANES = 256
   (seed 2 of a random slip test outside the repository) read STATUS.LOCK as 0
   where the model gave 1; the cause is not found.
 - The RSNR cost in pilot-only mode is 0.50 dB against the 0.3 dB target
