@@ -161,7 +161,10 @@ def run_row(row, build):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as f:
         f.write("\n".join(lines))
-    test, seed, lanes = (row["test"].split(":") + ["1", "16"])[:3]
+    fields = row["test"].split(":")
+    test = fields[0]
+    seed = fields[1] if len(fields) > 1 else "1"
+    lanes = fields[2] if len(fields) > 2 else "16"
     cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed}", f"SIM_LANES={lanes}",
            f"BUILD={work}/build"]
     result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
