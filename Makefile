@@ -41,7 +41,8 @@ sim: $(BUILD)/l$(SIM_LANES)/Vtb
 	  > $(BUILD)/sim_$(TEST).log 2>&1; status=$$?; \
 	if grep -q "^PASS " $(BUILD)/sim_$(TEST).log; then echo "TEST PASSED"; \
 	elif [ $$status -eq 124 ]; then echo "TEST TIMEOUT"; exit 1; \
-	elif grep -q "^FAIL " $(BUILD)/sim_$(TEST).log; then echo "TEST FAILED"; grep -m1 "^FAIL " $(BUILD)/sim_$(TEST).log; exit 1; \
+	elif grep -q -E "^FAIL |Assertion failed" $(BUILD)/sim_$(TEST).log; then echo "TEST FAILED"; \
+	  grep -m1 -E "^FAIL |Assertion failed" $(BUILD)/sim_$(TEST).log; exit 1; \
 	else echo "TEST CRASHED"; tail -n 5 $(BUILD)/sim_$(TEST).log; exit 1; fi
 
 clean:
