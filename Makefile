@@ -9,7 +9,7 @@ export TMPDIR := /tmp
 
 # one test on one model, for mutants: TEST, SEED, SIM_LANES, SIM_ARGS
 SIM_LANES ?= 16
-SIM_ARGS ?=
+SIM_ARGS ?= +WORDS=512
 SIM_SECONDS ?= 600
 MUTANT_JOBS ?= 4
 
