@@ -9,3 +9,4 @@ Trogon-CPE reference manual
    algorithm
    verification
    design_review
+   formal
