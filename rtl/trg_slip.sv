@@ -1,5 +1,6 @@
 module trg_slip
   import trg_pkg::*;
+  import trg_slip_pkg::*;
 #(
     parameter int LANES = 256
 ) (
@@ -16,12 +17,8 @@ module trg_slip
   localparam int GROUP = (LANES < 16) ? LANES : 16;
   localparam int NGROUP = LANES / GROUP;
   localparam int GLEVELS = $clog2(NGROUP);
-  localparam int LANE_W = $clog2(LANES);
   localparam int POS_W = $clog2(GROUP);
-  localparam int STEP_W = IDX_W + 1;
   localparam int NPILOT_W = $clog2(NSLOT + 1);
-  localparam int COUNT_W = 8;
-  localparam int SUM_W = $clog2(LANES + 128) + 1;
   localparam int NCOUNT_W = 4;
   localparam int CORR_W = 10;
 
@@ -65,42 +62,6 @@ module trg_slip
     logic [NGROUP-1:0][NPILOT_W-1:0]    rank;
   } hold_t;
 
-  typedef struct packed {
-    logic              head;
-    logic [STEP_W-1:0] value;
-    logic [LANE_W-1:0] index;
-  } peak_t;
-
-  typedef struct packed {
-    logic              ends;
-    logic [STEP_W-1:0] value;
-  } tail_t;
-
-  function automatic peak_t peak_join(peak_t early, peak_t late);
-    peak_t joined;
-    joined.head = early.head | late.head;
-    if (late.head || late.value > early.value) begin
-      joined.value = late.value;
-      joined.index = late.index;
-    end else begin
-      joined.value = early.value;
-      joined.index = early.index;
-    end
-    return joined;
-  endfunction
-
-  function automatic tail_t tail_join(tail_t early, tail_t late);
-    tail_t joined;
-    joined.ends  = early.ends | late.ends;
-    joined.value = (early.ends || early.value >= late.value) ? early.value : late.value;
-    return joined;
-  endfunction
-
-  // pilot code {b1, b0} to its quadrant
-  function automatic logic [1:0] code_quadrant(logic [1:0] code);
-    return {code[1], code[1] ^ code[0]};
-  endfunction
-
   // unused word fields
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
@@ -118,7 +79,8 @@ module trg_slip
   head_t                                          head;
   logic  [       1:0][   IDX_W-1:0]               idx_context;
   logic  [       1:0][   LANES-1:0][         1:0] turn;
-  logic  [       1:0][   LANES-1:0][  STEP_W-1:0] step;
+  peak_t [       1:0][   LANES-1:0]               peak;
+  tail_t [       1:0][   LANES-1:0]               tail;
   logic                                           valid_step;
 
   assign blind_in = word.framed & (est_eff(word.cfg.est) == EST_BLIND);
@@ -175,19 +137,22 @@ module trg_slip
     head <= head_in;
   end
 
-  // fine index steps
+  // fine index steps and the scans within each group
   for (genvar pol = 0; pol < 2; pol++) begin : g_step_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
       trg_slip_step #(
-          .GROUP (GROUP),
-          .STEP_W(STEP_W)
+          .GROUP(GROUP),
+          .FIRST(group * GROUP)
       ) u_step (
           .clk(clk),
           .idx(fine.idx[pol][group*GROUP+:GROUP]),
           .idx_before((group == 0) ? idx_context[pol] : fine.idx[pol][(group*GROUP+LANES-1)%LANES]),
           .restart((group == 0) && word.restart),
+          .pilot(word.pilot[group*GROUP+:GROUP]),
+          .head((group == 0) || word.pilot[(group*GROUP+LANES-1)%LANES]),
           .turn(turn[pol][group*GROUP+:GROUP]),
-          .step(step[pol][group*GROUP+:GROUP])
+          .peak(peak[pol][group*GROUP+:GROUP]),
+          .tail(tail[pol][group*GROUP+:GROUP])
       );
     end
   end
@@ -210,43 +175,33 @@ module trg_slip
   );
 
   // stage 1: quarter-turn count and step location
-  logic  [      1:0][NGROUP-1:0][       1:0]      turn_total;
-  peak_t [      1:0][NGROUP-1:0]                  peak_total;
-  tail_t [      1:0][NGROUP-1:0]                  tail_total;
-  logic  [      1:0][NGROUP-1:0][       1:0]      turn_carry;
-  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      peak_carry_value;
-  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      peak_carry_index;
-  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      tail_carry;
-  logic  [GLEVELS:0][       1:0][NGROUP-1:0][1:0] turn_level;
-  peak_t [GLEVELS:0][       1:0][NGROUP-1:0]      peak_level;
-  tail_t [GLEVELS:0][       1:0][NGROUP-1:0]      tail_level;
-  logic  [      1:0][ LANES-1:0][       1:0]      turn_sum;
-  logic  [      1:0][ LANES-1:0]                  after;
-  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_lane;
-  logic  [      1:0][NGROUP-1:0][       1:0]      group_turn;
-  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      group_value;
-  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_index;
-  logic  [      1:0][NGROUP-1:0][STEP_W-1:0]      group_last_value;
-  logic  [      1:0][NGROUP-1:0][LANE_W-1:0]      group_last_index;
+  logic  [1:0][NGROUP-1:0][       1:0] turn_total;
+  peak_t [1:0][NGROUP-1:0]             peak_total;
+  tail_t [1:0][NGROUP-1:0]             tail_total;
+  logic  [1:0][NGROUP-1:0][       1:0] turn_carry;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] peak_carry_value;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] peak_carry_index;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] tail_carry;
+  logic  [1:0][       1:0]             turn_word;
+  logic  [1:0][ LANES-1:0][       1:0] turn_sum;
+  logic  [1:0][ LANES-1:0]             after;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_lane;
+  logic  [1:0][NGROUP-1:0][       1:0] group_turn;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] group_value;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_index;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] group_last_value;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_last_index;
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
       trg_slip_scan #(
-          .GROUP (GROUP),
-          .FIRST (group * GROUP),
-          .LANE_W(LANE_W),
-          .STEP_W(STEP_W)
+          .GROUP(GROUP),
+          .FIRST(group * GROUP)
       ) u_scan (
           .turn            (turn[pol][group*GROUP+:GROUP]),
-          .step            (step[pol][group*GROUP+:GROUP]),
+          .peak            (peak[pol][group*GROUP+:GROUP]),
+          .tail            (tail[pol][group*GROUP+:GROUP]),
           .pilot           (head.pilot[group*GROUP+:GROUP]),
-          .head            ((group == 0) || head.pilot[(group*GROUP+LANES-1)%LANES]),
-          .turn_total      (turn_total[pol][group]),
-          .peak_head       (peak_total[pol][group].head),
-          .peak_value      (peak_total[pol][group].value),
-          .peak_index      (peak_total[pol][group].index),
-          .tail_end        (tail_total[pol][group].ends),
-          .tail_value      (tail_total[pol][group].value),
           .turn_carry      (turn_carry[pol][group]),
           .peak_carry_value(peak_carry_value[pol][group]),
           .peak_carry_index(peak_carry_index[pol][group]),
@@ -267,151 +222,73 @@ module trg_slip
   always_comb begin
     for (int pol = 0; pol < 2; pol++) begin
       for (int group = 0; group < NGROUP; group++) begin
-        turn_level[0][pol][group] = turn_total[pol][group];
-        peak_level[0][pol][group] = peak_total[pol][group];
-        tail_level[0][pol][group] = tail_total[pol][group];
+        turn_total[pol][group] = turn[pol][group*GROUP+GROUP-1];
+        peak_total[pol][group] = peak[pol][group*GROUP+GROUP-1];
+        tail_total[pol][group] = tail[pol][group*GROUP];
       end
     end
   end
 
-  for (genvar level = 0; level < GLEVELS; level++) begin : g_carry_level
-    localparam int SPAN = 1 << level;
-
-    always_comb begin
-      for (int pol = 0; pol < 2; pol++) begin
-        for (int group = 0; group < NGROUP; group++) begin
-          if (group >= SPAN) begin
-            turn_level[level+1][pol][group] =
-                turn_level[level][pol][group] + turn_level[level][pol][group-SPAN];
-            peak_level[level+1][pol][group] =
-                peak_join(peak_level[level][pol][group-SPAN], peak_level[level][pol][group]);
-          end else begin
-            turn_level[level+1][pol][group] = turn_level[level][pol][group];
-            peak_level[level+1][pol][group] = peak_level[level][pol][group];
-          end
-          if (group + SPAN < NGROUP) begin
-            tail_level[level+1][pol][group] =
-                tail_join(tail_level[level][pol][group], tail_level[level][pol][group+SPAN]);
-          end else begin
-            tail_level[level+1][pol][group] = tail_level[level][pol][group];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int pol = 0; pol < 2; pol++) begin
-      for (int group = 0; group < NGROUP; group++) begin
-        if (group == 0) begin
-          turn_carry[pol][group]       = '0;
-          peak_carry_value[pol][group] = '0;
-          peak_carry_index[pol][group] = '0;
-        end else begin
-          turn_carry[pol][group]       = turn_level[GLEVELS][pol][group-1];
-          peak_carry_value[pol][group] = peak_level[GLEVELS][pol][group-1].value;
-          peak_carry_index[pol][group] = peak_level[GLEVELS][pol][group-1].index;
-        end
-        if (group == NGROUP - 1) tail_carry[pol][group] = '0;
-        else tail_carry[pol][group] = tail_level[GLEVELS][pol][group+1].value;
-      end
-    end
+  for (genvar pol = 0; pol < 2; pol++) begin : g_carry_pol
+    trg_slip_carry #(
+        .NGROUP(NGROUP)
+    ) u_carry (
+        .turn_total      (turn_total[pol]),
+        .peak_total      (peak_total[pol]),
+        .tail_total      (tail_total[pol]),
+        .turn_carry      (turn_carry[pol]),
+        .peak_carry_value(peak_carry_value[pol]),
+        .peak_carry_index(peak_carry_index[pol]),
+        .tail_carry      (tail_carry[pol]),
+        .turn_word       (turn_word[pol])
+    );
   end
 
   // pilot slots, candidates and the open segment
-  logic [1:0][        1:0]              turn_context;
-  logic [1:0][ STEP_W-1:0]              peak_context;
-  logic [1:0][COUNT_W-1:0]              count_context;
-  logic [1:0][        1:0]              base;
-  logic [1:0][ STEP_W-1:0]              open_peak;
-  logic [1:0][COUNT_W-1:0]              open_count;
-  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] slot_lane;
-  logic [1:0][  NSLOT-1:0][        1:0] slot_turn;
-  logic [1:0][  NSLOT-1:0][ STEP_W-1:0] slot_value;
-  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] slot_index;
-  logic [1:0][  NSLOT-1:0][        1:0] cand;
-  logic [1:0][  NSLOT-1:0]              pass;
-  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count;
-  logic [1:0][ STEP_W-1:0]              lead;
-  logic [1:0]                           early;
-  logic [1:0][ STEP_W-1:0]              last_value;
-  logic [1:0][ LANE_W-1:0]              last_index;
-  logic [1:0][  SUM_W-1:0]              last_count;
-  logic [1:0][ STEP_W-1:0]              trail;
-  logic [1:0][COUNT_W-1:0]              trail_count;
-  logic [1:0][        1:0]              turn_end;
-  logic                                 last_pilot;
+  logic [1:0][ NSLOT-1:0][        1:0] cand;
+  logic [1:0][ NSLOT-1:0]              pass;
+  logic [1:0][ NSLOT-1:0][COUNT_W-1:0] count;
+  logic [1:0][       1:0]              base;
+  logic [1:0][STEP_W-1:0]              lead;
+  logic [1:0]                          early;
+  logic [1:0][STEP_W-1:0]              trail;
 
-  assign last_pilot = head.pilot[LANES-1];
-
-  always_comb begin
-    for (int pol = 0; pol < 2; pol++) begin
-      base[pol]       = head.restart ? 2'd0 : turn_context[pol];
-      open_peak[pol]  = head.restart ? '0 : peak_context[pol];
-      open_count[pol] = head.restart ? '0 : count_context[pol];
-
-      for (int slot = 0; slot < NSLOT; slot++) begin
-        slot_lane[pol][slot]  = '0;
-        slot_turn[pol][slot]  = '0;
-        slot_value[pol][slot] = '0;
-        slot_index[pol][slot] = '0;
-        for (int group = 0; group < NGROUP; group++) begin
-          if (head.pick[slot][group]) begin
-            slot_lane[pol][slot] |= group_lane[pol][group];
-            slot_turn[pol][slot] |= group_turn[pol][group];
-            slot_value[pol][slot] |= group_value[pol][group];
-            slot_index[pol][slot] |= group_index[pol][group];
-          end
-        end
-        cand[pol][slot] = head.pquad[pol][slot] - code_quadrant(head.pval[pol][slot]) - base[pol] -
-            slot_turn[pol][slot];
-        pass[pol][slot] = head.pmag[pol][slot] >= head.floor;
-        count[pol][slot] = COUNT_W'(SUM_W'(slot_lane[pol][slot]) + SUM_W'(1) -
-                                    SUM_W'(slot_index[pol][slot]));
-      end
-
-      last_value[pol] = group_last_value[pol][NGROUP-1];
-      last_index[pol] = group_last_index[pol][NGROUP-1];
-      lead[pol] = (head.npilot != '0) ? slot_value[pol][0] : last_value[pol];
-      early[pol] = lead[pol] <= open_peak[pol];
-
-      // the first segment reaches back into the words before when its largest step lies there
-      if (early[pol]) begin
-        count[pol][0] = COUNT_W'(SUM_W'(slot_lane[pol][0]) + SUM_W'(1) + SUM_W'(open_count[pol]));
-      end
-
-      last_count[pol] = SUM_W'(LANES) - SUM_W'(last_index[pol]);
-      if (head.npilot != '0) begin
-        trail[pol] = last_pilot ? '0 : last_value[pol];
-        trail_count[pol] = last_pilot ? '0 : COUNT_W'(last_count[pol]);
-      end else if (early[pol]) begin
-        trail[pol] = open_peak[pol];
-        trail_count[pol] = COUNT_W'(SUM_W'(open_count[pol]) + SUM_W'(LANES));
-      end else begin
-        trail[pol] = last_value[pol];
-        trail_count[pol] = COUNT_W'(last_count[pol]);
-      end
-      if (head.cut) trail_count[pol] = '0;
-
-      turn_end[pol] = base[pol] + turn_level[GLEVELS][pol][NGROUP-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn_context  <= '0;
-      peak_context  <= '0;
-      count_context <= '0;
-    end else if (valid_step) begin
-      turn_context  <= turn_end;
-      peak_context  <= trail;
-      count_context <= trail_count;
-    end
+  for (genvar pol = 0; pol < 2; pol++) begin : g_pilot_pol
+    trg_slip_pilot #(
+        .LANES(LANES)
+    ) u_pilot (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .valid      (valid_step),
+        .restart    (head.restart),
+        .cut        (head.cut),
+        .last_pilot (head.pilot[LANES-1]),
+        .npilot     (head.npilot),
+        .floor      (head.floor),
+        .pick       (head.pick),
+        .pquad      (head.pquad[pol]),
+        .pval       (head.pval[pol]),
+        .pmag       (head.pmag[pol]),
+        .group_lane (group_lane[pol]),
+        .group_turn (group_turn[pol]),
+        .group_value(group_value[pol]),
+        .group_index(group_index[pol]),
+        .last_value (group_last_value[pol][NGROUP-1]),
+        .last_index (group_last_index[pol][NGROUP-1]),
+        .turn_word  (turn_word[pol]),
+        .base       (base[pol]),
+        .cand       (cand[pol]),
+        .pass       (pass[pol]),
+        .count      (count[pol]),
+        .lead       (lead[pol]),
+        .early      (early[pol]),
+        .trail      (trail[pol])
+    );
   end
 
   // pilot decisions over the word and the look-ahead words
   view_t                                           view_in;
-  view_t [LOOK-1:0]                                view_pipe;
+  view_t [  LOOK:0]                                view_pipe;
   view_t [  LOOK:0]                                window;
   logic                                            valid_decide;
   logic  [LOOK-1:0]                                window_cut;
@@ -434,16 +311,16 @@ module trg_slip
           trail: trail
       };
 
+  // the decisions read registered views only, so the newest look-ahead word
+  // has no combinational path from the scans into them
   always_ff @(posedge clk) begin
     view_pipe[0] <= view_in;
-    for (int stage = 1; stage < LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
+    for (int stage = 1; stage <= LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
   end
 
-  assign window[LOOK] = view_in;
-
   for (genvar ahead = 0; ahead <= LOOK; ahead++) begin : g_window
+    assign window[ahead] = view_pipe[LOOK-ahead];
     if (ahead < LOOK) begin : g_held
-      assign window[ahead] = view_pipe[LOOK-1-ahead];
       assign window_cut[ahead] = window[ahead].cut;
     end
     if (ahead > 0) begin : g_ahead
@@ -458,7 +335,7 @@ module trg_slip
   end
 
   trg_valid_delay #(
-      .DEPTH(LOOK + 1)
+      .DEPTH(LOOK + 2)
   ) u_valid_decide (
       .clk  (clk),
       .rst_n(rst_n),
@@ -468,8 +345,7 @@ module trg_slip
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_decide_pol
     trg_slip_decide #(
-        .LANES (LANES),
-        .STEP_W(STEP_W)
+        .LANES(LANES)
     ) u_decide (
         .clk          (clk),
         .rst_n        (rst_n),

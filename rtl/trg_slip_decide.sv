@@ -1,8 +1,8 @@
 module trg_slip_decide
   import trg_pkg::*;
+  import trg_slip_pkg::*;
 #(
     parameter  int LANES    = 256,
-    parameter  int STEP_W   = 6,
     localparam int LOOK     = la_slip(LANES),
     localparam int NSLOT    = nslot(LANES),
     localparam int NPILOT_W = $clog2(NSLOT + 1)
@@ -58,10 +58,7 @@ module trg_slip_decide
   logic    [NSLOT-1:0]          decided;
   logic                         next_decided;
   offset_t [ LEVELS:0][NSLOT:0] offset_level;
-  logic    [  NSLOT:0][    1:0] prior;
-  logic    [  NSLOT:0][    1:0] taken;
   logic    [      1:0]          next_offset;
-  logic    [NSLOT-1:0]          accepted;
 
   assign offset_start = restart ? 2'd0 : offset_context;
 
@@ -156,20 +153,22 @@ module trg_slip_decide
   end
 
   always_comb begin
-    for (int entry = 0; entry <= NSLOT; entry++) prior[entry] = offset_level[LEVELS][entry].value;
+    for (int entry = 0; entry <= NSLOT; entry++) begin
+      offset_before[entry] = offset_level[LEVELS][entry].value;
+    end
   end
 
   // offset from a slip location on, which past the word's last pilot is the
   // next pilot's when that pilot is seen and its location is not beyond the word
   always_comb begin
-    next_offset = next_decided ? next_cand : prior[NSLOT];
+    next_offset = next_decided ? next_cand : offset_before[NSLOT];
     for (int entry = 0; entry <= NSLOT; entry++) begin
-      if (NPILOT_W'(entry) < npilot[0]) taken[entry] = prior[later_entry(entry)];
-      else if (next_found && next_seen && !rise) taken[entry] = next_offset;
-      else taken[entry] = prior[entry];
+      if (NPILOT_W'(entry) < npilot[0]) offset_after[entry] = offset_before[later_entry(entry)];
+      else if (next_found && next_seen && !rise) offset_after[entry] = next_offset;
+      else offset_after[entry] = offset_before[entry];
     end
     for (int slot = 0; slot < NSLOT; slot++) begin
-      accepted[slot] = blind & decided[slot] & (cand[0][slot] != prior[slot]);
+      accept[slot] = blind & decided[slot] & (cand[0][slot] != offset_before[slot]);
     end
   end
 
@@ -177,13 +176,7 @@ module trg_slip_decide
     if (!rst_n) begin
       offset_context <= 2'd0;
     end else if (valid) begin
-      offset_context <= prior[NSLOT];
+      offset_context <= offset_before[NSLOT];
     end
-  end
-
-  always_ff @(posedge clk) begin
-    offset_before <= prior;
-    offset_after  <= taken;
-    accept        <= accepted;
   end
 endmodule

@@ -1,0 +1,112 @@
+module trg_slip_pilot
+  import trg_pkg::*;
+  import trg_slip_pkg::*;
+#(
+    parameter  int LANES    = 256,
+    localparam int NSLOT    = nslot(LANES),
+    localparam int NGROUP   = (LANES < 16) ? 1 : LANES / 16,
+    localparam int NPILOT_W = $clog2(NSLOT + 1)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             valid,
+    input  logic                             restart,
+    input  logic                             cut,
+    input  logic                             last_pilot,
+    input  logic [NPILOT_W-1:0]              npilot,
+    input  logic [   MAG_W-1:0]              floor,
+    input  logic [   NSLOT-1:0][ NGROUP-1:0] pick,
+    input  logic [   NSLOT-1:0][        1:0] pquad,
+    input  logic [   NSLOT-1:0][        1:0] pval,
+    input  logic [   NSLOT-1:0][  MAG_W-1:0] pmag,
+    input  logic [  NGROUP-1:0][ LANE_W-1:0] group_lane,
+    input  logic [  NGROUP-1:0][        1:0] group_turn,
+    input  logic [  NGROUP-1:0][ STEP_W-1:0] group_value,
+    input  logic [  NGROUP-1:0][ LANE_W-1:0] group_index,
+    input  logic [  STEP_W-1:0]              last_value,
+    input  logic [  LANE_W-1:0]              last_index,
+    input  logic [         1:0]              turn_word,
+    output logic [         1:0]              base,
+    output logic [   NSLOT-1:0][        1:0] cand,
+    output logic [   NSLOT-1:0]              pass,
+    output logic [   NSLOT-1:0][COUNT_W-1:0] count,
+    output logic [  STEP_W-1:0]              lead,
+    output logic                             early,
+    output logic [  STEP_W-1:0]              trail
+);
+  localparam int SUM_W = $clog2(LANES + 128) + 1;
+
+  logic [        1:0]             turn_context;
+  logic [ STEP_W-1:0]             peak_context;
+  logic [COUNT_W-1:0]             count_context;
+  logic [ STEP_W-1:0]             open_peak;
+  logic [COUNT_W-1:0]             open_count;
+  logic [  NSLOT-1:0][LANE_W-1:0] slot_lane;
+  logic [  NSLOT-1:0][       1:0] slot_turn;
+  logic [  NSLOT-1:0][STEP_W-1:0] slot_value;
+  logic [  NSLOT-1:0][LANE_W-1:0] slot_index;
+  logic [COUNT_W-1:0]             last_count;
+  logic [COUNT_W-1:0]             trail_count;
+  logic [        1:0]             turn_end;
+
+  assign base       = restart ? 2'd0 : turn_context;
+  assign open_peak  = restart ? '0 : peak_context;
+  assign open_count = restart ? '0 : count_context;
+
+  // pilot slots and their candidates
+  always_comb begin
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      slot_lane[slot]  = '0;
+      slot_turn[slot]  = '0;
+      slot_value[slot] = '0;
+      slot_index[slot] = '0;
+      for (int group = 0; group < NGROUP; group++) begin
+        if (pick[slot][group]) begin
+          slot_lane[slot] |= group_lane[group];
+          slot_turn[slot] |= group_turn[group];
+          slot_value[slot] |= group_value[group];
+          slot_index[slot] |= group_index[group];
+        end
+      end
+      cand[slot]  = pquad[slot] - code_quadrant(pval[slot]) - base - slot_turn[slot];
+      pass[slot]  = pmag[slot] >= floor;
+      count[slot] = COUNT_W'(SUM_W'(slot_lane[slot]) + SUM_W'(1) - SUM_W'(slot_index[slot]));
+    end
+
+    lead  = (npilot != '0) ? slot_value[0] : last_value;
+    early = lead <= open_peak;
+
+    // the first segment reaches back into the words before when its largest step lies there
+    if (early) count[0] = COUNT_W'(SUM_W'(slot_lane[0]) + SUM_W'(1) + SUM_W'(open_count));
+  end
+
+  // open segment at the end of the word
+  always_comb begin
+    last_count = COUNT_W'(SUM_W'(LANES) - SUM_W'(last_index));
+    if (npilot != '0) begin
+      trail = last_pilot ? '0 : last_value;
+      trail_count = last_pilot ? '0 : last_count;
+    end else if (early) begin
+      trail = open_peak;
+      trail_count = COUNT_W'(SUM_W'(open_count) + SUM_W'(LANES));
+    end else begin
+      trail = last_value;
+      trail_count = last_count;
+    end
+    if (cut) trail_count = '0;
+
+    turn_end = base + turn_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_context  <= '0;
+      peak_context  <= '0;
+      count_context <= '0;
+    end else if (valid) begin
+      turn_context  <= turn_end;
+      peak_context  <= trail;
+      count_context <= trail_count;
+    end
+  end
+endmodule
