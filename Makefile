@@ -49,3 +49,4 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/dv.mk
+-include syn/syn.mk dv/formal/formal.mk dv/qloss.mk

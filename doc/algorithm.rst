@@ -153,7 +153,7 @@ lane, the reference and the product are::
     zQ = rI * refQ + rQ * refI               (20 bits, exact)
 
 Pilot magnitude. Each pilot of each polarization has the magnitude
-M = min(4095, (|zI| + |zQ|) >> 8), 12 bits unsigned.
+``M = min(4095, (|zI| + |zQ|) >> 8)``, 12 bits unsigned.
 
 Pair sums. Within a restart segment each pilot k after the first yields one
 estimate of each polarization, e_p = z_p(k - 1) + z_p(k), placed at position
@@ -193,23 +193,28 @@ Frequency loop
 --------------
 
 The loop processes every valid word m in order, using the configuration
-carried by word m. It keeps an integrator I and an output L, both clamped to
-FMAX = 22369 (200 MHz at 150 GBaud in 2^-24 turns per symbol). INIT is
+carried by word m. Its output L is clamped to FMAX = 22369 (200 MHz at
+150 GBaud in 2^-24 turns per symbol). The integrator I carries
+F = LOOP_FRAC = 15 fraction bits and is clamped to FMAX * 2^F. INIT is
 CLAMP(LOOP_INIT, FMAX) of the word's configuration. ::
 
-    if m is a reinitialization word:  I = INIT
+    if m is a reinitialization word:  I = INIT << F
     if ENABLE:
-        I    = CLAMP(I + (err(m) >>> GAIN_I), FMAX)
-        L(m) = CLAMP(I + (err(m) >>> GAIN_P), FMAX)
+        I    = CLAMP(I + (err(m) << (F - GAIN_I)), FMAX << F)
+        L(m) = CLAMP(RND(I, F) + (err(m) >>> GAIN_P), FMAX)
     else:
-        I    = INIT
+        I    = INIT << F
         L(m) = INIT
+
+GAIN_I is at most F, so the integrator step is exact and every non-zero error
+moves I.
 
 Word 0 after a datapath reset is a reinitialization word. A reinitialization
 decided by the lock state machine after word n makes word n + K_LOCK one,
-with K_LOCK = LATENCY + 16 words (46 at LANES = 256). The increment of word m is inc(m) = L(m - K_FO) for m >= K_FO
-and 0 for m < K_FO, with K_FO = 24, so every change of the loop, including
-one made by a commit of ENABLE or LOOP_INIT, reaches the NCO K_FO words later.
+with K_LOCK = LATENCY + 16 words (46 at LANES = 256). The increment of word m
+is inc(m) = L(m - K_FO) for m >= K_FO and 0 for m < K_FO, with K_FO = 24, so
+every change of the loop, including one made by a commit of ENABLE or
+LOOP_INIT, reaches the NCO K_FO words later.
 
 Interpolation and coarse derotation
 -----------------------------------
@@ -240,8 +245,11 @@ Rotation table
 
 The 32-entry table holds the angles (a - 16) * pi/64 for a = 0 to 31 with
 RC[a] = round(512 * cos(angle)) and RS[a] = round(512 * sin(angle)). Index 16
-is the zero angle (512, 0). The table serves the blind phase search and the
-final derotation.
+is the zero angle (512, 0). The table serves the final derotation.
+
+The blind phase search rotates with a short table of the same angles,
+KC[a] = round(2^KW * cos(angle)) and KS[a] = round(2^KW * sin(angle)), where
+round takes halves away from zero. Index 16 is (2^KW, 0).
 
 Blind phase search
 ------------------
@@ -251,17 +259,70 @@ index a(b) = 16 + (b - B/2) * STEP, STEP = 4 (B = 8, blind), 2 (B = 16,
 blind), 2 (B = 8, pilot and BPS) or 1 (B = 16, pilot and BPS). Blind mode
 spans +/-pi/4, pilot and BPS mode +/-pi/8.
 
-Distance. For coarse symbol c and test index a::
+The distance is computed on a reduced scale, on which the payload grid step
+is 2^G. The widths below are constants of the package trg_pkg.
 
-    vI = RND(cI * RC[a] + cQ * RS[a], 9)
-    vQ = RND(cQ * RC[a] - cI * RS[a], 9)
+.. list-table::
+   :header-rows: 1
 
-Each component is sliced to the nearest level of the format on the scale of
-four times the input grid: QPSK +/-144; 16QAM +/-64, +/-192; 64QAM +/-32,
-+/-96, +/-160, +/-224 (decision thresholds midway, the outermost levels
-extending to infinity). With e the component minus its level and SH = 2, 1 or
-0 for QPSK, 16QAM or 64QAM, each component contributes
-min(|e| >> SH, 31)^2 and the distance D(n, b) is the sum of both.
+   * - Name
+     - Package constant
+     - Value
+     - Meaning
+   * - G
+     - BPS_GRID
+     - 4
+     - Grid bits of the reduced scale
+   * - RW
+     - BPS_RED_W
+     - 8
+     - Width of a reduced component
+   * - KW
+     - BPS_COEF_SHIFT
+     - 6
+     - Fraction bits of KC and KS
+   * - EMAX
+     - BPS_ERR_MAX
+     - 15
+     - Clamp of the error magnitude
+
+Reduced symbol. Each component x of the coarse symbol (cI or cQ) becomes
+r = SAT(RND(x, SR), RW), with SR = 6 - G for 64QAM and SR = 7 - G for 16QAM
+and QPSK.
+
+Rotation. For test index a::
+
+    vI = RND(rI * KC[a] + rQ * KS[a], KW)
+    vQ = RND(rQ * KC[a] - rI * KS[a], KW)
+
+The rotated components are not saturated.
+
+Slicing. Each of vI and vQ is sliced to the nearest level of the format. The
+decision thresholds lie midway between neighbouring levels, a value exactly
+on a threshold takes the upper level, and the outermost levels extend to
+infinity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Levels
+     - Thresholds
+   * - QPSK
+     - +/-(144 >> SR)
+     - 0
+   * - 16QAM
+     - +/-1, +/-3 times 2^(G-1)
+     - 0, +/-2^G
+   * - 64QAM
+     - +/-1, +/-3, +/-5, +/-7 times 2^(G-1)
+     - 0, +/-2^G, +/-2^(G+1), +/-3 * 2^G
+
+Distance. With e the component minus its level, each component contributes
+t = ``min(|e|, EMAX)^2``, and the distance is D(n, b) = tI + tQ. The
+double-precision model slices the coarse symbol itself on the scale of four
+times the input grid, rotated by the exact angle, and adds the squared errors
+without a clamp.
 
 Averaging. Pilot lanes contribute nothing to any sum. In block mode the sum of
 symbol n is over the symbols of its block visible from n's word, the block
@@ -274,7 +335,197 @@ Decision. The chosen phase of symbol n is the b with the smallest sum, the
 lower b winning ties, and the fine index of the symbol is a(b). In pilot-only
 mode, in unframed words and for symbols whose sums are all empty, the fine
 index is 16. Pilot lanes get a fine index like any other lane. For each pilot
-the unit reports the quadrant of (vI, vQ) at the pilot's fine index.
+the unit reports the quadrant of the reduced and rotated (vI, vQ) at the
+pilot's fine index.
+
+Width selection. The widths were chosen by measuring the quantization loss,
+which is the SNR at BER 1e-2 of the bit-true model minus that of the
+double-precision model. ``make qloss`` runs both models at LANES = 256 on the
+same channel stream with pilot spacing 32, 16 test phases and joint sliding
+averaging over 32 symbols. Every SNR point holds 4000 words (over 10^6
+symbols per polarization), the points are 0.25 dB apart, and the SNR at BER
+1e-2 is interpolated in log10(BER). The chosen set is the first row. The
+second row is wide enough to count as an unquantized search, so its loss comes
+from the rest of the path. Empty cells were not measured. The last row is
+the RSNR cost of the algorithm itself, the SNR at BER 1e-2 of the
+double-precision model minus that of AWGN theory.
+
+.. list-table:: Quantization loss in dB (PB is pilot and BPS mode)
+   :header-rows: 2
+
+   * - G
+     - RW
+     - KW
+     - EMAX
+     - 16QAM PB
+     - 16QAM blind
+     - 64QAM PB
+     - 64QAM blind
+     - QPSK PB
+     - QPSK blind
+     - 16QAM PB
+     - 16QAM blind
+   * -
+     -
+     -
+     -
+     - 100 kHz
+     - 100 kHz
+     - 100 kHz
+     - 100 kHz
+     - 100 kHz
+     - 100 kHz
+     - 1 MHz, 10,000 ps/nm
+     - 1 MHz, 10,000 ps/nm
+   * - 4
+     - 8
+     - 6
+     - 15
+     - 0.045
+     - 0.033
+     - 0.101
+     - 0.099
+     - 0.033
+     - 0.029
+     - 0.043
+     - 0.033
+   * - 6
+     - 12
+     - 12
+     - 4095
+     - 0.023
+     - 0.024
+     - 0.093
+     - 0.084
+     - 0.003
+     - 0.000
+     - 0.019
+     - 0.022
+   * - 3
+     - 6
+     - 6
+     - 7
+     - 0.082
+     - 0.050
+     - 0.111
+     - 0.197
+     - 0.051
+     - 0.056
+     - 0.086
+     - 0.054
+   * - 3
+     - 6
+     - 6
+     - 15
+     - 0.082
+     - 0.050
+     -
+     -
+     -
+     -
+     -
+     -
+   * - 3
+     - 5
+     - 6
+     - 7
+     - 0.078
+     - 0.073
+     -
+     -
+     - 0.053
+     - 0.035
+     -
+     -
+   * - 3
+     - 6
+     - 5
+     - 7
+     - 0.082
+     - 0.058
+     - 0.131
+     - 0.201
+     - 0.064
+     - 0.071
+     -
+     -
+   * - 3
+     - 6
+     - 7
+     - 7
+     - 0.069
+     - 0.045
+     - 0.110
+     - 0.193
+     - 0.045
+     -
+     -
+     -
+   * - 4
+     - 7
+     - 6
+     - 7
+     - 0.060
+     - 0.041
+     - 0.113
+     - 0.169
+     - 0.206
+     - 0.206
+     - 0.075
+     - 0.087
+   * - 4
+     - 7
+     - 6
+     - 15
+     - 0.045
+     - 0.033
+     - 0.100
+     - 0.166
+     - 0.033
+     - 0.029
+     - 0.043
+     - 0.033
+   * - 4
+     - 7
+     - 5
+     - 15
+     - 0.052
+     - 0.044
+     - 0.119
+     - 0.173
+     - 0.050
+     - 0.062
+     - 0.053
+     - 0.044
+   * - 4
+     - 7
+     - 7
+     - 15
+     - 0.035
+     - 0.030
+     - 0.097
+     - 0.162
+     - 0.030
+     - 0.028
+     - 0.033
+     - 0.032
+   * - Double-precision model against AWGN theory
+     -
+     -
+     -
+     - 0.090
+     - 0.137
+     - 0.166
+     - 0.401
+     - 0.064
+     - 0.096
+     - 1.902
+     - 1.950
+
+At G = 4 a reduced component of 7 bits clips the corners of a 64QAM
+constellation that is still turned by the carrier phase, which costs 64QAM in
+blind mode about 0.07 dB against RW = 8. An EMAX of 7 at G = 4 clamps errors
+inside the decision regions and costs QPSK about 0.17 dB.
 
 Slip correction
 ---------------
@@ -307,7 +558,7 @@ pilot j is confirmed. Then K_j = c_j; otherwise K_j = K_(j-1).
 Location. The segment of pilot j is the symbols after pilot j - 1 up to and
 including pilot j, or from the first symbol of the restart segment for its
 first pilot. An accepted slip is located at the symbol of the segment with
-the largest |s(n)|, the earliest on a tie, and at the first symbol of the
+the largest ``|s(n)|``, the earliest on a tie, and at the first symbol of the
 segment when every step is 0.
 
 Quadrant. Symbol n of the segment of pilot j takes offset K_j when it lies at

@@ -19,6 +19,13 @@ package trg_pkg;
   localparam int K_FLAG = 8;
   localparam int ZERO_IDX = 16;
 
+  // blind phase search arithmetic
+  localparam int BPS_GRID = 4;
+  localparam int BPS_RED_W = 8;
+  localparam int BPS_COEF_SHIFT = 6;
+  localparam int BPS_ERR_MAX = 15;
+  localparam int LOOP_FRAC = 15;
+
   // register map
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;

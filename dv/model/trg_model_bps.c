@@ -2,46 +2,86 @@
 
 #include "trg_model_core.h"
 
-static const int levels_qpsk[] = {-144, 144};
-static const int levels_16qam[] = {-192, -64, 64, 192};
-static const int levels_64qam[] = {-224, -160, -96, -32, 32, 96, 160, 224};
+static double unit_cos[32], unit_sin[32];
+static int unit_done;
 
-static double slice_error(double v, int format)
+static int reduce_shift(int format)
 {
-    const int *levels = format == 0 ? levels_qpsk : format == 1 ? levels_16qam : levels_64qam;
-    int count = format == 0 ? 2 : format == 1 ? 4 : 8;
-    int k = 0;
-
-    while (k < count - 1 && v >= (levels[k] + levels[k + 1]) / 2.0)
-        k++;
-    return v - levels[k];
+    return (format == 2 ? 6 : 7) - TRG_BPS_GRID;
 }
 
-/* the double-precision distance is the plain scaled square, without the 31 clamp */
-static double distance_term(const struct trg_core *core, double error, int format)
+/* levels are the odd multiples of the unit up to +/-outer units */
+static double slicer_unit(const struct trg_core *core, int format)
 {
-    int shift = 2 - format;
+    if (core->exact)
+        return format == 0 ? 144 : format == 1 ? 64 : 32;
+    if (format == 0)
+        return 144 >> reduce_shift(format);
+    return 1 << (TRG_BPS_GRID - 1);
+}
+
+static double slice_error(double v, double unit, int outer)
+{
+    double k = 2.0 * floor(v / (2.0 * unit)) + 1.0;
+
+    if (k > outer)
+        k = outer;
+    else if (k < -outer)
+        k = -outer;
+    return v - k * unit;
+}
+
+/* the double-precision model keeps the plain square of the whole error */
+static double distance_term(const struct trg_core *core, double error)
+{
+    double magnitude = fabs(error);
+
+    if (!core->exact && magnitude > TRG_BPS_ERR_MAX)
+        magnitude = TRG_BPS_ERR_MAX;
+    return magnitude * magnitude;
+}
+
+static void reduce(const struct trg_core *core, const struct trg_sym *sym, int p, int format,
+                   double *ri, double *rq)
+{
     if (core->exact) {
-        double scaled = ldexp(fabs(error), -shift);
-        return scaled * scaled;
+        *ri = sym->ci[p];
+        *rq = sym->cq[p];
+        return;
     }
-    int64_t scaled = (int64_t)fabs(error) >> shift;
-    if (scaled > 31)
-        scaled = 31;
-    return (double)(scaled * scaled);
+    int shift = reduce_shift(format);
+    int64_t ci = (int64_t)sym->ci[p], cq = (int64_t)sym->cq[p];
+    if (shift > 0) {
+        ci = trg_rnd(ci, shift);
+        cq = trg_rnd(cq, shift);
+    }
+    *ri = (double)trg_sat(ci, TRG_BPS_RED_W);
+    *rq = (double)trg_sat(cq, TRG_BPS_RED_W);
+}
+
+static void rotate(const struct trg_core *core, double ri, double rq, int a, double *vi,
+                   double *vq)
+{
+    if (core->exact) {
+        if (!unit_done) {
+            for (int k = 0; k < 32; k++) {
+                unit_cos[k] = cos((k - 16) * TRG_PI / 64.0);
+                unit_sin[k] = sin((k - 16) * TRG_PI / 64.0);
+            }
+            unit_done = 1;
+        }
+        *vi = ri * unit_cos[a] + rq * unit_sin[a];
+        *vq = rq * unit_cos[a] - ri * unit_sin[a];
+        return;
+    }
+    int64_t i = (int64_t)ri, q = (int64_t)rq;
+    *vi = (double)trg_rnd(i * trg_kc[a] + q * trg_ks[a], TRG_BPS_COEF_SHIFT);
+    *vq = (double)trg_rnd(q * trg_kc[a] - i * trg_ks[a], TRG_BPS_COEF_SHIFT);
 }
 
 static int test_index(const struct trg_cfg *cfg, int b)
 {
     return 16 + (b - cfg->phases / 2) * cfg->step;
-}
-
-static void rotate(const struct trg_core *core, const struct trg_sym *sym, int p, int a, double *vi,
-                   double *vq)
-{
-    double rc = trg_q_rc(core, a), rs = trg_q_rs(core, a);
-    *vi = trg_q_rnd(core, sym->ci[p] * rc + sym->cq[p] * rs, 9);
-    *vq = trg_q_rnd(core, sym->cq[p] * rc - sym->ci[p] * rs, 9);
 }
 
 /* running sums over the whole stream, so any window is a difference of two
@@ -51,6 +91,8 @@ void trg_bps_distances(struct trg_core *core, int64_t index)
     const struct trg_word *word = trg_word_at(core, index);
     const struct trg_cfg *cfg = &word->cfg;
     int active = word->framed && cfg->est_mode != 0;
+    double unit = slicer_unit(core, cfg->format);
+    int outer = cfg->format == 0 ? 1 : cfg->format == 1 ? 3 : 7;
 
     for (int i = 0; i < core->lanes; i++) {
         int64_t g = index * core->lanes + i;
@@ -59,17 +101,20 @@ void trg_bps_distances(struct trg_core *core, int64_t index)
         int counted = active && !sym->pilot;
 
         sym->cum_count = (prev ? prev->cum_count : 0) + counted;
-        for (int p = 0; p < 2; p++)
+        for (int p = 0; p < 2; p++) {
+            double ri, rq;
+            reduce(core, sym, p, cfg->format, &ri, &rq);
             for (int b = 0; b < 16; b++) {
                 double d = 0;
                 if (counted && b < cfg->phases) {
                     double vi, vq;
-                    rotate(core, sym, p, test_index(cfg, b), &vi, &vq);
-                    d = distance_term(core, slice_error(vi, cfg->format), cfg->format) +
-                        distance_term(core, slice_error(vq, cfg->format), cfg->format);
+                    rotate(core, ri, rq, test_index(cfg, b), &vi, &vq);
+                    d = distance_term(core, slice_error(vi, unit, outer)) +
+                        distance_term(core, slice_error(vq, unit, outer));
                 }
                 sym->cum[p][b] = (prev ? prev->cum[p][b] : 0) + d;
             }
+        }
     }
 }
 
@@ -164,8 +209,9 @@ int trg_bps_word(struct trg_core *core, int64_t index)
             }
             if (sym->pilot)
                 for (int p = 0; p < 2; p++) {
-                    double vi, vq;
-                    rotate(core, sym, p, sym->fine[p], &vi, &vq);
+                    double ri, rq, vi, vq;
+                    reduce(core, sym, p, cfg->format, &ri, &rq);
+                    rotate(core, ri, rq, sym->fine[p], &vi, &vq);
                     sym->qv[p] = trg_quadrant(vi, vq);
                 }
         }

@@ -14,6 +14,21 @@
 #define TRG_TABLES_BUSY 20
 #define TRG_REINIT_RING 4096
 
+/* blind phase search widths, equal to those of trg_pkg; a build may override
+ * them to measure other widths */
+#ifndef TRG_BPS_GRID
+#define TRG_BPS_GRID 4
+#endif
+#ifndef TRG_BPS_RED_W
+#define TRG_BPS_RED_W 8
+#endif
+#ifndef TRG_BPS_COEF_SHIFT
+#define TRG_BPS_COEF_SHIFT 6
+#endif
+#ifndef TRG_BPS_ERR_MAX
+#define TRG_BPS_ERR_MAX 15
+#endif
+
 /* register effects of a word land LATENCY + TRG_EVENT_DELAY edges after it is accepted */
 #define TRG_EVENT_DELAY 4
 
@@ -219,6 +234,8 @@ void trg_sincos(int phase, int *cosine, int *sine);
 int trg_cordic(int64_t ei, int64_t eq);
 extern int trg_rc[32];
 extern int trg_rs[32];
+extern int trg_kc[32];
+extern int trg_ks[32];
 double trg_q_rnd(const struct trg_core *core, double value, int shift);
 double trg_q_sat(const struct trg_core *core, double value, int width);
 double trg_q_wrap(const struct trg_core *core, double value);

@@ -24,33 +24,53 @@ void trg_loop_request_reinit(struct trg_core *core, int64_t seq)
     core->reinit_tag[seq & (TRG_REINIT_RING - 1)] = seq;
 }
 
-static double shift_down(const struct trg_core *core, double value, int shift)
+#define TRG_LOOP_FRAC 15
+
+static double clamp_fmax(double value, double limit)
 {
-    if (core->exact)
-        return ldexp(value, -shift);
-    return (double)trg_sra((int64_t)value, shift);
+    return value > limit ? limit : value < -limit ? -limit : value;
 }
 
-static double clamp_fmax(double value)
-{
-    return value > TRG_FMAX ? TRG_FMAX : value < -TRG_FMAX ? -TRG_FMAX : value;
-}
-
+/* the bit-true integrator holds I scaled by 2^LOOP_FRAC; the double model
+ * keeps it unscaled and drops the shifts' rounding. */
 static void loop_run(struct trg_core *core, int64_t seq)
 {
     struct trg_word *word = trg_word_at(core, core->reset_index + seq);
     const struct trg_cfg *cfg = &word->cfg;
-    double init = cfg->init;
+    int reinit = core->reinit_tag[seq & (TRG_REINIT_RING - 1)] == seq;
 
-    if (core->reinit_tag[seq & (TRG_REINIT_RING - 1)] == seq)
-        core->integrator = init;
-    if (cfg->enable) {
-        core->integrator = clamp_fmax(core->integrator + shift_down(core, word->err, cfg->gain_i));
-        word->loop_out = clamp_fmax(core->integrator + shift_down(core, word->err, cfg->gain_p));
-    } else {
-        core->integrator = init;
-        word->loop_out = init;
+    if (core->exact) {
+        if (reinit)
+            core->integrator = cfg->init;
+        if (cfg->enable) {
+            core->integrator = clamp_fmax(core->integrator + ldexp(word->err, -cfg->gain_i),
+                                          TRG_FMAX);
+            word->loop_out = clamp_fmax(core->integrator + ldexp(word->err, -cfg->gain_p),
+                                        TRG_FMAX);
+        } else {
+            core->integrator = cfg->init;
+            word->loop_out = cfg->init;
+        }
+        core->loop_next = seq + 1;
+        return;
     }
+
+    int64_t err = (int64_t)word->err;
+    int64_t init = (int64_t)cfg->init;
+    int64_t integrator = (int64_t)core->integrator;
+
+    if (reinit)
+        integrator = init << TRG_LOOP_FRAC;
+    if (cfg->enable) {
+        integrator = trg_clamp(integrator + err * ((int64_t)1 << (TRG_LOOP_FRAC - cfg->gain_i)),
+                               (int64_t)TRG_FMAX << TRG_LOOP_FRAC);
+        word->loop_out = (double)trg_clamp(trg_rnd(integrator, TRG_LOOP_FRAC)
+                                           + trg_sra(err, cfg->gain_p), TRG_FMAX);
+    } else {
+        integrator = init << TRG_LOOP_FRAC;
+        word->loop_out = (double)init;
+    }
+    core->integrator = (double)integrator;
     core->loop_next = seq + 1;
 }
 

@@ -6,6 +6,8 @@
 static int quarter_wave[257];
 int trg_rc[32];
 int trg_rs[32];
+int trg_kc[32];
+int trg_ks[32];
 static int tables_done;
 
 static const int cordic_atan[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
@@ -50,6 +52,8 @@ void trg_tables_init(void)
         double angle = (a - 16) * TRG_PI / 64.0;
         trg_rc[a] = (int)round(512.0 * cos(angle));
         trg_rs[a] = (int)round(512.0 * sin(angle));
+        trg_kc[a] = (int)round(ldexp(cos(angle), TRG_BPS_COEF_SHIFT));
+        trg_ks[a] = (int)round(ldexp(sin(angle), TRG_BPS_COEF_SHIFT));
     }
     tables_done = 1;
 }

@@ -1,0 +1,44 @@
+BUILD ?= build
+QLOSS_BUILD ?= $(BUILD)/qloss
+QLOSS_CC ?= gcc
+QLOSS_JOBS ?= 4
+QLOSS_WORDS ?= 4000
+QLOSS_SEED ?= 1
+
+# BPS widths as G:RW:KW:EMAX. The first set is the one in trg_pkg, and the
+# second is wide enough to stand for an unquantized search.
+QLOSS_WIDTHS ?= 4:8:6:15 6:12:12:4095 3:6:6:7 3:5:6:7 3:6:5:7 3:6:7:7 3:6:6:15 \
+	4:7:6:7 4:7:6:15 4:7:5:15 4:7:7:15
+
+# format, mode, linewidth (Hz), dispersion (ps/nm), first SNR (dB, 0 starts
+# just below theory); 16 phases, sliding 32, joint
+QLOSS_RUNS ?= 16qam:pb:100e3:0:0 16qam:blind:100e3:0:0 64qam:pb:100e3:0:0 \
+	64qam:blind:100e3:0:0 qpsk:pb:100e3:0:0 qpsk:blind:100e3:0:0 \
+	16qam:pb:1e6:10000:15.5 16qam:blind:1e6:10000:15.5
+
+QLOSS_SRC = dv/model/trg_qloss.c $(wildcard dv/model/trg_model*.c) dv/model/trg_channel.c
+QLOSS_BINS = $(foreach w,$(QLOSS_WIDTHS),$(QLOSS_BUILD)/trg_qloss_$(subst :,_,$(w)))
+
+.PHONY: qloss
+
+$(QLOSS_BUILD)/trg_qloss_%: $(QLOSS_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	set -- $(subst _, ,$*); $(QLOSS_CC) -O2 -std=gnu11 -Idv/model -DTRG_BPS_GRID=$$1 \
+		-DTRG_BPS_RED_W=$$2 -DTRG_BPS_COEF_SHIFT=$$3 -DTRG_BPS_ERR_MAX=$$4 -o $@ $(QLOSS_SRC) -lm
+
+# every run prints one result line; a run that fails leaves none and fails
+# the target. A result newer than its program is kept.
+qloss: $(QLOSS_BINS)
+	@mkdir -p $(QLOSS_BUILD)/logs
+	@for w in $(QLOSS_WIDTHS); do for r in $(QLOSS_RUNS); do echo $$w $$r; done; done | \
+	xargs -P $(QLOSS_JOBS) -L 1 sh -c '\
+		widths=$$(echo $$0 | tr : _); set -- $$(echo $$1 | tr : " "); \
+		program=$(QLOSS_BUILD)/trg_qloss_$$widths; \
+		log=$(QLOSS_BUILD)/logs/$$widths-$$1-$$2-$$3-$$4.log; \
+		if [ $$log -nt $$program ] && grep -q "^result" $$log; then exit 0; fi; \
+		$$program -f $$1 -m $$2 -l $$3 -d $$4 -r $$5 -n $(QLOSS_WORDS) -s $(QLOSS_SEED) \
+			> $$log 2>&1 || { echo "FAIL $$log"; tail -1 $$log; }'
+	@cat $(QLOSS_BUILD)/logs/*.log | grep '^result' | sort > $(QLOSS_BUILD)/results
+	@awk '{ printf "%-6s %-6s %-5s %-6s %-5s %-6s %-8s %-6s loss %6.3f cost %6.3f\n", \
+		$$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$17, $$19 }' $(QLOSS_BUILD)/results
+	@test $$(wc -l < $(QLOSS_BUILD)/results) -eq $$(( $(words $(QLOSS_WIDTHS)) * $(words $(QLOSS_RUNS)) ))
