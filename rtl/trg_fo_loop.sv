@@ -27,12 +27,12 @@ module trg_fo_loop
   localparam int PENDING_W = $clog2(PENDING);
   localparam int SUM_W = SLOPE_W + 1;
   localparam logic signed [INC_W-1:0] LIMIT = INC_W'(FMAX);
-
-  function automatic logic signed [INC_W-1:0] clamp_sum(logic signed [SUM_W-1:0] value);
-    if (value > SUM_W'(LIMIT)) return LIMIT;
-    if (value < -SUM_W'(LIMIT)) return -LIMIT;
-    return INC_W'(value);
-  endfunction
+  localparam int ACC_W = INC_W + LOOP_FRAC;
+  localparam int STEP_W = SLOPE_W + LOOP_FRAC;
+  localparam int ACC_SUM_W = STEP_W + 1;
+  localparam logic signed [ACC_W-1:0] HALF = ACC_W'(1) << (LOOP_FRAC - 1);
+  localparam logic signed [ACC_W-1:0] ACC_TOP = (ACC_W'(FMAX) << LOOP_FRAC) + HALF;
+  localparam logic signed [ACC_W-1:0] ACC_BOTTOM = HALF - (ACC_W'(FMAX) << LOOP_FRAC);
 
   function automatic logic signed [INC_W-1:0] clamp_init(logic signed [NCO_W-1:0] value);
     if (value > NCO_W'(LIMIT)) return LIMIT;
@@ -86,11 +86,11 @@ module trg_fo_loop
   end
 
   // gains and initial value
-  logic signed [SLOPE_W-1:0] error_integral;
+  logic signed [ STEP_W-1:0] error_step;
   logic signed [SLOPE_W-1:0] error_proportional;
   logic signed [  INC_W-1:0] init_value;
 
-  assign error_integral = $signed(slope_err) >>> slope_cfg.gain_i;
+  assign error_step = STEP_W'($signed(slope_err)) <<< (4'(LOOP_FRAC) - slope_cfg.gain_i);
   assign error_proportional = $signed(slope_err) >>> slope_cfg.gain_p;
   assign init_value = clamp_init($signed(slope_cfg.loop_init));
 
@@ -99,7 +99,7 @@ module trg_fo_loop
   logic                      prep_reinit;
   logic                      prep_enable;
   logic signed [  INC_W-1:0] prep_init;
-  logic signed [SLOPE_W-1:0] prep_integral;
+  logic signed [ STEP_W-1:0] prep_step;
   logic signed [SLOPE_W-1:0] prep_proportional;
 
   always_ff @(posedge clk) begin
@@ -112,31 +112,55 @@ module trg_fo_loop
     prep_reinit <= reinit_word;
     prep_enable <= slope_cfg.loop_en;
     prep_init <= init_value;
-    prep_integral <= error_integral;
+    prep_step <= error_step;
     prep_proportional <= error_proportional;
   end
 
   // integrator
-  logic signed [INC_W-1:0] integrator;
-  logic signed [INC_W-1:0] integrator_start;
+  // The register holds I + HALF, so RND(I, LOOP_FRAC) at the output is a plain
+  // shift. Both clamp tests are sums of their own, in parallel with the
+  // update, to keep one carry chain in the feedback path.
+  logic signed [    ACC_W-1:0] integrator;
+  logic signed [    ACC_W-1:0] integrator_init;
+  logic signed [    ACC_W-1:0] integrator_start;
+  logic signed [    ACC_W-1:0] integrator_sum;
+  logic signed [ACC_SUM_W-1:0] integrator_over;
+  logic signed [ACC_SUM_W-1:0] integrator_under;
+  logic signed [    ACC_W-1:0] integrator_next;
 
-  assign integrator_start = prep_reinit ? prep_init : integrator;
+  assign integrator_init = {prep_init, HALF[LOOP_FRAC-1:0]};
+  assign integrator_start = prep_reinit ? integrator_init : integrator;
+
+  assign integrator_sum = integrator_start + ACC_W'(prep_step);
+  assign integrator_over = ACC_SUM_W'(integrator_start) + ACC_SUM_W'(prep_step) -
+      ACC_SUM_W'(ACC_TOP + 1);
+  assign integrator_under = ACC_SUM_W'(integrator_start) + ACC_SUM_W'(prep_step) -
+      ACC_SUM_W'(ACC_BOTTOM);
+
+  always_comb begin
+    if (!integrator_over[ACC_SUM_W-1]) integrator_next = ACC_TOP;
+    else if (integrator_under[ACC_SUM_W-1]) integrator_next = ACC_BOTTOM;
+    else integrator_next = integrator_sum;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      integrator <= '0;
+      integrator <= HALF;
     end else if (prep_valid) begin
-      if (prep_enable) integrator <= clamp_sum(SUM_W'(integrator_start) + SUM_W'(prep_integral));
-      else integrator <= prep_init;
+      if (prep_enable) integrator <= integrator_next;
+      else integrator <= integrator_init;
     end
   end
 
   // output
-  logic                      sum_valid;
-  logic        [  SEQ_W-1:0] sum_seq;
-  logic                      sum_enable;
-  logic signed [  INC_W-1:0] sum_init;
-  logic signed [SLOPE_W-1:0] sum_proportional;
+  // the clamp bounds are folded into the proportional term one stage early
+  logic                    sum_valid;
+  logic        [SEQ_W-1:0] sum_seq;
+  logic                    sum_enable;
+  logic signed [INC_W-1:0] sum_init;
+  logic signed [INC_W-1:0] sum_proportional;
+  logic signed [SUM_W-1:0] sum_over;
+  logic signed [SUM_W-1:0] sum_under;
 
   always_ff @(posedge clk) begin
     if (!rst_n) sum_valid <= 1'b0;
@@ -147,12 +171,29 @@ module trg_fo_loop
     sum_seq <= prep_seq;
     sum_enable <= prep_enable;
     sum_init <= prep_init;
-    sum_proportional <= prep_proportional;
+    sum_proportional <= INC_W'(prep_proportional);
+    sum_over <= SUM_W'(prep_proportional) - SUM_W'(LIMIT + 1);
+    sum_under <= SUM_W'(prep_proportional) + SUM_W'(LIMIT);
+  end
+
+  logic signed [INC_W-1:0] rounded;
+  logic signed [INC_W-1:0] output_sum;
+  logic signed [SUM_W-1:0] output_over;
+  logic signed [SUM_W-1:0] output_under;
+  logic signed [INC_W-1:0] output_value;
+
+  assign rounded = integrator[ACC_W-1:LOOP_FRAC];
+  assign output_sum = rounded + sum_proportional;
+  assign output_over = SUM_W'(rounded) + sum_over;
+  assign output_under = SUM_W'(rounded) + sum_under;
+
+  always_comb begin
+    if (!output_over[SUM_W-1]) output_value = LIMIT;
+    else if (output_under[SUM_W-1]) output_value = -LIMIT;
+    else output_value = output_sum;
   end
 
   assign out_valid = sum_valid;
-  assign out_seq = sum_seq;
-  assign out_value = sum_enable ? clamp_sum(
-      SUM_W'(integrator) + SUM_W'(sum_proportional)
-  ) : sum_init;
+  assign out_seq   = sum_seq;
+  assign out_value = sum_enable ? output_value : sum_init;
 endmodule
