@@ -1,4 +1,5 @@
 DV_TB_EXTRA = rtl/trg_csr_sva.sv rtl/trg_pilot_est_sva.sv rtl/trg_fo_track_sva.sv \
+              rtl/trg_ingress_sva.sv rtl/trg_interp_sva.sv \
               rtl/trg_comp_sva.sv dv/tb/trg_binds.sv
 DV_C_EXTRA = dv/tb/trg_regs_dpi.c
 

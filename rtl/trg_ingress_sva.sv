@@ -19,8 +19,10 @@ module trg_ingress_sva
     input logic [nslot(LANES)-1:0]                        slot_valid_s2,
     input logic [             1:0][nslot(LANES)-1:0][1:0] pval_s2,
     input logic [       LANES-1:0]                        pilot_s2,
+    input logic                                           raw_in_valid,
+    input logic [       SEQ_W-1:0]                        raw_in_seq,
     input logic                                           raw_valid,
-    input logic                                           raw_in_valid
+    input logic [       SEQ_W-1:0]                        raw_seq
 );
   localparam int NSLOT = nslot(LANES);
   localparam int SETTLE_CLOCKS = 20;
@@ -42,12 +44,18 @@ module trg_ingress_sva
     else if (since_reset < RAW_DEPTH) since_reset <= since_reset + 1;
   end
 
-  // reference count of accepted words
+  // reference counts of accepted words and of words leaving the raw line
   logic [SEQ_W-1:0] accepted;
+  logic [SEQ_W-1:0] delivered;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) accepted <= '0;
-    else if (valid_s1) accepted <= accepted + 1'b1;
+    if (!rst_n) begin
+      accepted  <= '0;
+      delivered <= '0;
+    end else begin
+      if (valid_s1) accepted <= accepted + 1'b1;
+      if (raw_valid) delivered <= delivered + 1'b1;
+    end
   end
 
   int unsigned pilot_count;
@@ -103,6 +111,15 @@ module trg_ingress_sva
   assert property (@(posedge clk) disable iff (!rst_n) raw_valid == ($past(
       raw_in_valid, RAW_DEPTH
   ) && since_reset >= RAW_DEPTH));
+
+  // every word leaves the raw line RAW_DEPTH clocks after it entered, in order
+  a_raw_seq_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> raw_seq == $past(
+      raw_in_seq, RAW_DEPTH
+  ));
+
+  a_raw_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> raw_seq == delivered);
 
   c_commit :
   cover property (@(posedge clk) commit);

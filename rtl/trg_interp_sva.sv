@@ -17,7 +17,8 @@ module trg_interp_sva
     input logic                                           work_valid,
     input logic                                           work_framed,
     input logic     [             1:0][(LANES+30)/32+1:0] grid_valid,
-    input logic                                           coarse_valid
+    input logic                                           coarse_valid,
+    input logic     [       SEQ_W-1:0]                    coarse_seq
 );
   localparam int NSLOT = nslot(LANES);
   localparam int DEPTH = st_coarse(LANES) - ST_EST;
@@ -64,11 +65,13 @@ module trg_interp_sva
   end
 
   // output valid is the input valid of DEPTH clocks before, outside reset
-  logic [DEPTH-1:0] valid_history;
-  logic [DEPTH-1:0] run_history;
+  logic [DEPTH-1:0]            valid_history;
+  logic [DEPTH-1:0]            run_history;
+  logic [DEPTH-1:0][SEQ_W-1:0] seq_history;
 
   always_ff @(posedge clk) begin
     valid_history <= {valid_history[DEPTH-2:0], raw_valid};
+    seq_history   <= {seq_history[DEPTH-2:0], raw_seq};
     if (!rst_n) run_history <= '0;
     else run_history <= {run_history[DEPTH-2:0], 1'b1};
   end
@@ -76,4 +79,9 @@ module trg_interp_sva
   a_coarse_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       &run_history |-> coarse_valid == valid_history[DEPTH-1]);
+
+  // word order through the field line, checked against a history because a $past this deep is slow
+  a_coarse_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coarse_valid |-> coarse_seq == seq_history[DEPTH-1]);
 endmodule

@@ -38,3 +38,39 @@ bind trg_comp trg_comp_sva #(
     .*,
     .pow_valid(stat.pow_valid)
 );
+
+bind trg_ingress trg_ingress_sva #(
+    .LANES(LANES)
+) u_ingress_sva (
+    .*,
+    .commit        (cfg.commit),
+    .tables_restart(cfg.tables_restart),
+    .tables_ready  (cfg.tables_ready),
+    .engine_running(u_lfsr_jump.running),
+    .framed_s2     (word_s2.framed),
+    .pval_s2       (word_s2.pval),
+    .pilot_s2      (word_s2.pilot),
+    .raw_in_valid  (valid_s2),
+    .raw_in_seq    (word_s2.seq),
+    .raw_valid     (raw.valid),
+    .raw_seq       (raw.seq)
+);
+
+bind trg_interp trg_interp_sva #(
+    .LANES(LANES)
+) u_interp_sva (
+    .*,
+    .raw_valid     (raw.valid),
+    .raw_seq       (raw.seq),
+    .raw_framed    (raw.framed),
+    .est_valid_word(est.valid),
+    .est_seq       (est.seq),
+    .est_valid     (est.est_valid),
+    .est_pos       (est.est_pos),
+    .spacing       (look_in.spacing),
+    .grid_offset   (look_in.grid_offset),
+    .work_valid    (look_valid[LOOK]),
+    .work_framed   (look[LOOK].framed),
+    .coarse_valid  (coarse.valid),
+    .coarse_seq    (coarse.seq)
+);
