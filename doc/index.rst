@@ -10,3 +10,4 @@ Trogon-CPE reference manual
    verification
    design_review
    formal
+   physical

@@ -1,0 +1,35 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report_dir $::env(TRG_REPORT_DIR)
+
+# data pins only: resets are not buffered before placement
+report_checks -path_delay max -group_path_count 10 -corner WC \
+  -fields {slew cap fanout} -digits 1 > $report_dir/paths.rpt
+report_checks -path_delay max -group_path_count 10 -corner WC \
+  -format end -digits 1 > $report_dir/endpoints.rpt
+
+# unit cells: everything but the wrapper registers, whose names survive
+# flattening while the unit's own gates may not
+set unit_cells 0
+set unit_area 0.0
+set all_cells 0
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * [$master getHeight] / double($dbu * $dbu)}]
+  incr all_cells
+  set name [$inst getName]
+  if { ![string match "in_q*" $name] && ![string match "out_bits*" $name] } {
+    incr unit_cells
+    set unit_area [expr {$unit_area + $area}]
+  }
+}
+
+set summary [open $report_dir/sta.txt w]
+puts $summary "cells $all_cells"
+puts $summary "unit_cells $unit_cells"
+puts $summary [format "unit_area %.1f" $unit_area]
+puts $summary [format "worst_slack %.1f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
+puts $summary [format "tns %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
+close $summary

@@ -1,0 +1,52 @@
+SYN_DIR ?= $(abspath $(BUILD))/syn
+PNR_DIR ?= $(abspath $(BUILD))/pnr
+SYN_UNITS ?= trg_ingress trg_pilot_est trg_fo_track trg_interp trg_bps trg_slip trg_comp trg_csr
+SYN_LANES ?= 256
+SYN_BPS_LANES ?= 16
+PNR_LANES ?= 16
+PNR_BPS_LANES ?= 4
+SYN_CORES ?= 4
+# prefix for the flow runs, for example a lock that serializes large jobs
+SYN_LAUNCH ?=
+# Full-size units take hours with the flow's speed script of ABC, so they are
+# mapped with its area script, and modules under 2,000 gate equivalents are
+# mapped inside their parent.
+SYN_FLOW_ARGS ?= ABC_AREA=1 SYNTH_MINIMUM_KEEP_SIZE=2000
+SYN_SRC = $(RTL_SRC) $(wildcard syn/wrap/*.sv) syn/config.mk syn/constraint.sdc syn/sta.tcl
+
+ORFS = $(SYN_LAUNCH) env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) TRG_ROOT=$(CURDIR) NUM_CORES=$(SYN_CORES)
+
+# trg_csr has no lane count, trg_bps is run reduced
+syn_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter trg_bps,$(1)),$(2),$(3)))
+
+.PHONY: synth pnr
+
+synth:
+	@mkdir -p $(SYN_DIR)
+	-@$(MAKE) --no-print-directory -k $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/$(unit)/sta.txt)
+	@python3 syn/summary.py synth $(SYN_DIR) $(SYN_UNITS) > $(SYN_DIR)/summary.txt; \
+		status=$$?; cat $(SYN_DIR)/summary.txt; exit $$status
+
+$(SYN_DIR)/%/sta.txt: $(SYN_SRC)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "synth $* LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES))"
+	@slang --quiet -f $(RTL_F) $(wildcard syn/wrap/*.sv) --top $*_flat \
+		$(addprefix -G LANES=,$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES))) \
+		-Werror=width-trunc -Werror=width-expand > $(@D)/wrap.log 2>&1 || (cat $(@D)/wrap.log; exit 1)
+	@$(ORFS) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) synth > $(@D)/flow.log 2>&1 || (tail -n 20 $(@D)/flow.log; exit 1)
+	@$(ORFS) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) TRG_REPORT_DIR=$(@D) RUN_SCRIPT=$(abspath syn/sta.tcl) \
+		RUN_LOG_NAME_STEM=sta run > $(@D)/sta.log 2>&1 || (tail -n 20 $(@D)/sta.log; exit 1)
+	@test -s $@ || (echo "no STA summary for $*"; exit 1)
+
+# one unit at a time: make pnr UNIT=trg_comp
+pnr:
+	@test -n "$(UNIT)" || (echo "pnr needs UNIT, one of: $(SYN_UNITS)"; exit 1)
+	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)
+	@echo "pnr $(UNIT) LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES))"
+	-@$(ORFS) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES)) \
+		WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
+	@python3 syn/summary.py pnr $(PNR_DIR)/$(UNIT) $(UNIT) > $(PNR_DIR)/$(UNIT)/summary.txt; \
+		status=$$?; cat $(PNR_DIR)/$(UNIT)/summary.txt; exit $$status
