@@ -289,8 +289,9 @@ Reads of the mode registers return the shadow value.
    * - 0x024
      - LOOP
      - RW
-     - Bit 0 ENABLE, bits 7:4 GAIN_P, bits 11:8 GAIN_I. The gains are right
-       shifts.
+     - Bit 0 ENABLE, bits 7:4 GAIN_P, bits 11:8 GAIN_I. The slope error is
+       scaled by 2^-GAIN_P on the proportional path and by 2^-GAIN_I on the
+       integral path.
    * - 0x028
      - LOOP_INIT
      - RW
@@ -489,10 +490,14 @@ Counters
 
 The register effects of a word (the counters, STATUS.LOCK, PILOT_POWER and
 ERROR_POWER) take place at the edge LATENCY + 4 clocks after the edge that
-accepted it. A datapath reset discards the effects of the words it discards.
-The superframe counter counts at the edge that accepts the superframe-start
-word, STATUS.FRAMED is set at that edge, and FREQ takes the increment of each
-word at the edge that accepts it.
+accepted it. An edge at which ``rst_n`` is sampled low discards every effect
+due at that edge or later, also for words that have already left the output,
+so no effect of a word accepted before a datapath reset takes place after it.
+STATUS.LOCK therefore reads 0 from the cycle after that edge until words
+accepted after the reset bring the state machine back into lock, and the
+reset itself is not counted as a lock loss. The superframe counter counts at
+the edge that accepts the superframe-start word, STATUS.FRAMED is set at that
+edge, and FREQ takes the increment of each word at the edge that accepts it.
 
 The live counters are 32 bits and saturate at 0xFFFFFFFF. Slips and corrected
 symbols count per polarization, and only for words with the lock flag set.

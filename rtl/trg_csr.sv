@@ -351,7 +351,8 @@ module trg_csr
   logic [CNT_NUM-1:0][COUNT_W-1:0] held;
 
   // A lock loss and a superframe start arrive late in the cycle, so their counters add one
-  // ahead of the event and select the sum after it.
+  // ahead of the event and select the sum after it. A datapath reset wins over the word
+  // effects due at its own edge, as it does for the lock state and the power registers.
   always_comb begin
     incr = '0;
     incr[CNT_SLIPS_X] = INCR_W'(slip_word.slips[0]);
@@ -363,7 +364,10 @@ module trg_csr
     for (int c = 0; c < CNT_NUM; c++) begin
       live_next[c] = add_sat(live[c], incr[c]);
     end
-    if (!lock_loss) begin
+    if (!rst_n) begin
+      live_next[CNT_CORR_Y:CNT_SLIPS_X] = live[CNT_CORR_Y:CNT_SLIPS_X];
+    end
+    if (!lock_loss || !rst_n) begin
       live_next[CNT_LOSSES] = live[CNT_LOSSES];
     end
     if (!cfg.sof_in) begin

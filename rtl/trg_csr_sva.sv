@@ -1,35 +1,44 @@
 module trg_csr_sva
   import trg_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             presetn,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   presetn,
     // register port
-    input logic             psel,
-    input logic             penable,
-    input logic             pwrite,
-    input logic      [11:0] paddr,
-    input logic      [31:0] pwdata,
-    input logic      [31:0] prdata,
-    input logic             pready,
-    input logic             pslverr,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic      [11:0]       paddr,
+    input logic      [31:0]       pwdata,
+    input logic      [31:0]       prdata,
+    input logic                   pready,
+    input logic                   pslverr,
     // commit
-    input logic             sof_in,
-    input logic             tables_ready,
-    input logic             commit_request,
-    input logic             commit_write,
-    input logic             commit,
-    input word_cfg_t        active,
-    input word_cfg_t        shadow,
-    input logic      [31:0] active_seed_x,
-    input logic      [31:0] active_seed_y,
-    input logic      [31:0] shadow_seed_x,
-    input logic      [31:0] shadow_seed_y,
+    input logic                   sof_in,
+    input logic                   tables_ready,
+    input logic                   commit_request,
+    input logic                   commit_write,
+    input logic                   commit,
+    input word_cfg_t              active,
+    input word_cfg_t              shadow,
+    input logic      [31:0]       active_seed_x,
+    input logic      [31:0]       active_seed_y,
+    input logic      [31:0]       shadow_seed_x,
+    input logic      [31:0]       shadow_seed_y,
     // slip record queue
-    input logic             slip_push,
-    input logic             slip_pop,
-    input logic      [ 3:0] slip_write,
-    input logic      [ 3:0] slip_read
+    input logic                   slip_push,
+    input logic                   slip_pop,
+    input logic      [ 3:0]       slip_write,
+    input logic      [ 3:0]       slip_read,
+    // word effects
+    input logic                   clear,
+    input logic                   locked,
+    // the superframe counter is not a word effect
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [ 5:0][31:0] live,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [31:0]       pilot_power,
+    input logic      [31:0]       error_power
 );
   localparam int SET_W = $bits(word_cfg_t) + 64;
   localparam int SLIP_DEPTH = 8;
@@ -85,6 +94,29 @@ module trg_csr_sva
   assert property (commit && $past(presetn) && !$past(commit_write) |-> !commit_request);
   a_request_kept :
   assert property (rst_n && !$past(rst_n) && $past(presetn && commit_request) |-> commit_request);
+
+  // nothing pending at a datapath reset lands, up to the first record after it
+  localparam int WORD_COUNTERS = 5;
+
+  logic                           no_record;
+  logic [WORD_COUNTERS-1:0][31:0] word_counts;
+
+  assign word_counts = live[WORD_COUNTERS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      no_record <= 1'b1;
+    end else if (slip_pop) begin
+      no_record <= 1'b0;
+    end
+  end
+
+  a_reset_drops_lock :
+  assert property ((!rst_n || no_record) |=> !locked);
+  a_reset_drops_powers :
+  assert property ((!rst_n || no_record) && presetn |=> $stable({pilot_power, error_power}));
+  a_reset_drops_counts :
+  assert property ((!rst_n || no_record) && presetn && !clear |=> $stable(word_counts));
 
   // every power record finds the slip record of its word
   a_slip_no_overflow :
