@@ -6,7 +6,8 @@ RSNR_WORDS ?= 1954
 DV_TB = dv/tb/trg_dpi_pkg.sv dv/tb/trg_tb_if.sv dv/tb/trg_scoreboard.sv \
         dv/tb/trg_monitor.sv dv/tb/trg_stream_driver.sv dv/tb/trg_apb_driver.sv \
         dv/tb/trg_tests.sv dv/tb/trg_tests_regs.sv \
-        dv/tb/trg_tests_modes.sv dv/tb/tb_top.sv $(DV_TB_EXTRA)
+        dv/tb/trg_tests_modes.sv dv/tb/trg_tests_slip.sv dv/tb/trg_tests_lock.sv \
+        $(DV_TB_EXTRA) dv/tb/tb_top.sv
 DV_MODEL_C ?= $(wildcard dv/model/trg_model*.c)
 DV_C = $(abspath $(DV_MODEL_C) dv/model/trg_channel.c $(DV_C_EXTRA))
 DV_RTL ?= -f rtl/trg_top.f
@@ -39,9 +40,9 @@ DV_TESTS = \
 	rotation_table:rotation_table:18: \
 	ber_awgn:ber_awgn:19:+WORDS=2000
 
--include dv/tests_regs.mk dv/tests_modes.mk
-DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES)
-DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16)
+-include dv/tests_regs.mk dv/tests_modes.mk dv/tests_perf.mk dv/tests_slip.mk
+DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES) $(DV_TESTS_PERF) $(DV_TESTS_SLIP)
+DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16) $(DV_TESTS_PERF_16) $(DV_TESTS_SLIP_16)
 DV_RUNS = $(addprefix 256:,$(DV_TESTS)) $(addprefix 16:,$(DV_TESTS_16))
 
 # tests that fail today and are listed in the README as known issues; they run
@@ -79,3 +80,5 @@ rsnr: $(BUILD)/l256/Vtb
 	@mkdir -p $(BUILD)/l256/logs
 	$(BUILD)/l256/Vtb +TEST=rsnr +SEED=1 +WORDS=$(RSNR_WORDS) | tee $(BUILD)/l256/logs/rsnr.log
 	@grep -q "^PASS " $(BUILD)/l256/logs/rsnr.log
+
+-include dv/perf.mk dv/unit/unit.mk

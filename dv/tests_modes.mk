@@ -31,11 +31,5 @@ DV_TESTS_MODES = \
 	false_slips_16qam8_pb:false_slips:143:+FORMAT=1,+SNR=8,+EST=1,+WORDS=1000 \
 	false_slips_block_two_pilots:false_slips:144:+FORMAT=1,+SNR=16,+EST=2,+SLIDING=0,+WINDOW=64,+STRICT,+WORDS=600 \
 	false_slips_block_qpsk7:false_slips:145:+FORMAT=0,+SNR=7,+EST=2,+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=1000 \
-	freq_step_s32:freq_track:150:+SPACING=32,+WORDS=5000 \
-	freq_step_s64_fast:freq_track:151:+SPACING=64,+GAIN_P=4,+GAIN_I=7,+WORDS=1200 \
-	freq_step_s128:freq_track:152:+SPACING=128,+WORDS=5000 \
-	freq_ramp_s32_fast:freq_track:153:+SPACING=32,+RAMPS,+GAIN_P=4,+GAIN_I=7,+WORDS=1200 \
-	freq_ramp_s64:freq_track:157:+SPACING=64,+OFFSET=40,+RAMPS,+WORDS=5000 \
-	freq_ramp_s128:freq_track:154:+SPACING=128,+RAMPS,+RAMP=2048,+WORDS=5000 \
 	freq_noise_s128:freq_noise:155:+WORDS=3000 \
 	freq_restart:freq_restart:156:+WORDS=4000

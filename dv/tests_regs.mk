@@ -12,9 +12,11 @@ DV_TESTS_REGS = \
 	regs_resets_2:resets:38: \
 	regs_commit_fields:commit_fields:35: \
 	regs_collisions:collisions:36: \
-	regs_registers:registers:37:
+	regs_registers:registers:37: \
+	regs_lock_reset:lock_reset:39:
 
 # run on the LANES = 16 model
 DV_TESTS_REGS_16 = \
 	regs16_lock_zero_s128:lock_loss:41:+SPACING=128 \
-	regs16_counters_idle_s128:counters_idle:42:+SPACING=128
+	regs16_counters_idle_s128:counters_idle:42:+SPACING=128 \
+	regs16_lock_reset:lock_reset:51:

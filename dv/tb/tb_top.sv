@@ -3,6 +3,9 @@ module tb_top;
   import trg_tests_pkg::*;
   import trg_tests_regs_pkg::*;
   import trg_tests_modes_pkg::*;
+  import trg_tests_slip_pkg::*;
+  import trg_tests_perf_pkg::*;
+  import trg_tests_lock_pkg::*;
 
   parameter int LANES = 256;
 
@@ -54,6 +57,9 @@ module tb_top;
 
   initial begin
     trg_mode_test test;
+    trg_slip_test slip_test;
+    trg_perf_test perf_test;
+    trg_lock_test lock_test;
     string   name;
     int      seed;
     bus.rst_n    = 1'b0;
@@ -68,7 +74,16 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "format";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("RUN %s seed %0d lanes %0d latency %0d", name, seed, LANES, LATENCY);
-    test = new(bus, LANES, LATENCY, name, seed);
+    if (trg_slip_test::handles(name)) begin
+      slip_test = new(bus, LANES, LATENCY, name, seed);
+      test = slip_test;
+    end else if (trg_lock_test::handles(name)) begin
+      lock_test = new(bus, LANES, LATENCY, name, seed);
+      test = lock_test;
+    end else begin
+      perf_test = new(bus, LANES, LATENCY, name, seed);
+      test = perf_test;
+    end
     test.run();
     $finish;
   end

@@ -60,6 +60,7 @@ package trg_tests_pkg;
 
     longint           budget = 100000;
     bit               apb_busy;
+    int               apb_waiting;
     bit               reading;
     string            notes[$];
 
@@ -96,8 +97,11 @@ package trg_tests_pkg;
 
     // register access
 
+    // apb_waiting lets a back-to-back reader stand aside for other accesses
     task reg_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+      apb_waiting++;
       while (apb_busy) @(posedge vif.clk);
+      apb_waiting--;
       apb_busy = 1'b1;
       apb.write(addr, data, strb);
       apb_busy = 1'b0;
@@ -106,7 +110,9 @@ package trg_tests_pkg;
 
     task reg_read(bit [11:0] addr, output bit [31:0] data);
       logic [31:0] value;
+      apb_waiting++;
       while (apb_busy) @(posedge vif.clk);
+      apb_waiting--;
       apb_busy = 1'b1;
       apb.read(addr, value);
       apb_busy = 1'b0;
@@ -132,7 +138,7 @@ package trg_tests_pkg;
              32'(pol_avg) << 6 | 32'(offset & 127) << 8;
     endfunction
 
-    function void channel_follow();
+    virtual function void channel_follow();
       trg_channel_set_frame(channel, 1, format, spacing, offset, taps, seed_x, seed_y, sf_words);
     endfunction
 
@@ -485,25 +491,51 @@ package trg_tests_pkg;
       run_words(scale);
     endtask
 
+    // BER against AWGN theory at one SNR. The limit applies to the SNR
+    // penalty; unless strict, three standard deviations of the measured
+    // penalty are added, from the error count taken as Poisson with every
+    // error counted twice (errors of one symbol or one estimate come together)
+    // and the slope of the theory curve.
+    function void check_awgn(int point, int fmt, real snr, real limit, bit strict, string what);
+      real bits = trg_channel_bits(channel, point);
+      real errors = trg_channel_errors(channel, point);
+      real ber;
+      real slope;
+      real spread;
+      real penalty;
+      real allowance;
+      if (bits < 2e4 || errors < 100) begin
+        fail($sformatf("%s: %0.0f errors in %0.0f bits are too few for a BER figure", what, errors, bits));
+        return;
+      end
+      ber = errors / bits;
+      slope = ($ln(trg_ber_theory(fmt, snr - 0.05)) - $ln(trg_ber_theory(fmt, snr + 0.05))) / 0.1;
+      spread = $sqrt(2.0 / errors) / slope;
+      penalty = snr - trg_snr_for_ber(fmt, ber);
+      allowance = strict ? 0.0 : 3.0 * spread;
+      notes.push_back($sformatf(
+          "%s: SNR %0.2f dB BER %0.4e theory %0.4e penalty %0.3f dB (sigma %0.3f dB) over %0.0f bits, limit %0.3f dB",
+          what, snr, ber, trg_ber_theory(fmt, snr), penalty, spread, bits, limit + allowance));
+      $display("TABLE awgn %-24s format %0d SNR %6.2f dB BER %0.4e theory %0.4e penalty %6.3f dB sigma %0.3f dB symbols %0.0f",
+               what, fmt, snr, ber, trg_ber_theory(fmt, snr), penalty, spread,
+               bits / (2 * (fmt + 1)));
+      if (penalty > limit + allowance)
+        fail($sformatf("%s: SNR penalty %0.3f dB against AWGN theory, limit %0.3f dB", what, penalty,
+                       limit + allowance));
+      if (penalty < -3.0 * spread - 0.05)
+        fail($sformatf("%s: BER %0.4e is better than AWGN theory by %0.3f dB", what, ber, -penalty));
+    endfunction
+
     // 16QAM without phase noise against AWGN theory
     task test_ber_awgn();
       real snr = 14.0;
-      real ber;
-      real penalty;
       void'($value$plusargs("SNR=%f", snr));
       trg_channel_set_noise(channel, snr);
       trg_channel_set_point(channel, 0, 4);
       start();
       run_words(scale);
       drain();
-      ber = trg_channel_errors(channel, 0) / trg_channel_bits(channel, 0);
-      penalty = snr - trg_snr_for_ber(FORMAT_16QAM, ber);
-      notes.push_back($sformatf("SNR %0.2f dB BER %0.4e theory %0.4e penalty %0.3f dB over %0.0f bits",
-                                snr, ber, trg_ber_theory(FORMAT_16QAM, snr), penalty,
-                                trg_channel_bits(channel, 0)));
-      if (trg_channel_bits(channel, 0) < 2e4) fail("too few bits for a BER figure");
-      if (penalty < -0.2 || penalty > 0.8)
-        fail($sformatf("BER %0.4e at %0.2f dB is %0.3f dB from theory", ber, snr, penalty));
+      check_awgn(0, FORMAT_16QAM, snr, 0.3, $test$plusargs("STRICT"), "16QAM pilot only");
     endtask
 
     // RSNR cost at BER 1e-2, DP-16QAM, 100 kHz, S = 32, no dispersion

@@ -1,0 +1,225 @@
+package trg_tests_slip_pkg;
+  import trg_dpi_pkg::*;
+  import trg_tests_pkg::*;
+  import trg_tests_regs_pkg::*;
+  import trg_tests_modes_pkg::*;
+  import trg_stream_pkg::*;
+
+  class trg_slip_test extends trg_mode_test;
+    int        floor_value = 32;
+    bit [31:0] lock_value = 32'h0004_0426;
+    longint    status_reads;
+    bit        status_polling;
+
+    function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
+      super.new(vif, lanes, latency, name, seed);
+    endfunction
+
+    static function bit handles(string name);
+      return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge"};
+    endfunction
+
+    task start_slip();
+      stream.running = 1'b0;
+      apb.idle();
+      reset_both(4);
+      reg_write(REG_SLIP, 32'(floor_value));
+      reg_write(REG_LOCK, lock_value);
+      commit_modes();
+      stream.running = 1'b1;
+      reading = 1'b1;
+    endtask
+
+    task commit_floor(int value);
+      floor_value = value;
+      reg_write(REG_SLIP, 32'(floor_value));
+      commit_modes(1'b0);
+    endtask
+
+    // STATUS every few clocks, each read checked against the model by the scoreboard
+    task poll_status();
+      forever begin
+        clocks(1 + trg_rng_below(rng, 4));
+        if (status_polling && reading) begin
+          reg_check(REG_STATUS);
+          status_reads++;
+        end
+      end
+    endtask
+
+    // a step at a lane of a word still to be generated
+    task step_ahead(int words_ahead, int lane, real radians);
+      trg_channel_set_step(channel, symbol_of(stream.words + words_ahead, lane), radians);
+    endtask
+
+    function real quarter_step();
+      case (trg_rng_below(rng, 6))
+        0: return PI / 2;
+        1: return -PI / 2;
+        2: return PI / 2 + PI / 8;
+        3: return -PI / 2 - PI / 8;
+        4: return PI;
+        default: return PI / 2 - PI / 16;
+      endcase
+    endfunction
+
+    // random blind configuration, phase noise strong enough to slip, and
+    // quarter-turn steps on top, with STATUS read every few clocks
+    task test_slip_random();
+      real snr_base[3] = '{13.0, 19.0, 25.0};
+      real snr;
+      real linewidth;
+      real offset_hz;
+      longint next_step;
+      bit [31:0] counters[6];
+      est_mode = EST_BLIND;
+      format   = trg_rng_below(setup, 3);
+      phases   = trg_rng_below(setup, 2) ? 16 : 8;
+      sliding  = trg_rng_below(setup, 2) != 0;
+      window   = 16 << trg_rng_below(setup, 3);
+      joint    = trg_rng_below(setup, 2) != 0;
+      spacing  = 32 << trg_rng_below(setup, 3);
+      offset   = trg_rng_below(setup, spacing);
+      pol_avg  = trg_rng_below(setup, 2) != 0;
+      sf_words = 4 + trg_rng_below(setup, 24);
+      floor_value = 16 + trg_rng_below(setup, 120);
+      // short lock windows and runs, so lock comes and goes within the test
+      lock_value = 32'(3 + trg_rng_below(setup, 2)) | 32'(1 + trg_rng_below(setup, 2)) << 4 |
+                   32'(1 + trg_rng_below(setup, 3)) << 8 | 32'(1 + trg_rng_below(setup, 2)) << 16;
+      snr = snr_base[format] + trg_rng_below(setup, 5);
+      // wider pilot spacing tracks less phase noise
+      linewidth = 5e5 * (1 + trg_rng_below(setup, 4)) * 32 / spacing;
+      offset_hz = 1e5 * (trg_rng_below(setup, 41) - 20);
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, snr);
+      trg_channel_set_phase(channel, linewidth, offset_hz, 0.1 * trg_rng_below(setup, 63));
+      notes.push_back($sformatf("%s, floor %0d, LOCK %h, %0.0f dB, %0.1f MHz linewidth, %0.1f MHz offset, superframe %0d words",
+                                mode_text(), floor_value, lock_value, snr, linewidth / 1e6, offset_hz / 1e6, sf_words));
+      start_slip();
+      if (trg_rng_below(setup, 2) != 0) begin
+        stream.gap_kind = GAP_RANDOM;
+        stream.gap_percent = 3;
+      end
+      status_polling = 1'b1;
+      next_step = stream.words + 1024 / lanes + 1;
+      while (stream.words < scale) begin
+        if (stream.words >= next_step) begin
+          step_ahead(3, trg_rng_below(rng, lanes), quarter_step());
+          next_step = stream.words + (1024 + trg_rng_below(rng, 4096)) / lanes + 1;
+        end
+        if (trg_rng_below(rng, 16) == 0) begin
+          read_counters(counters);
+        end
+        run_words(1);
+      end
+      stream.gap_kind = GAP_NONE;
+      status_polling = 1'b0;
+      drain();
+      notes.push_back($sformatf("%0d STATUS reads, %0d and %0d slip flags, lock from word %0d, %0d lock rises",
+                                status_reads, slip_words[0].size(), slip_words[1].size(), first_lock,
+                                lock_rises));
+      if (status_reads < scale / 16) fail($sformatf("only %0d STATUS reads in %0d words", status_reads, scale));
+      if (slip_words[0].size() + slip_words[1].size() == 0) fail("no slip was declared");
+    endtask
+
+    // quarter-turn steps while locked, each followed by a counter snapshot,
+    // so a slip that is not counted shows in the reads
+    task test_slip_counted();
+      bit [31:0] earlier[6];
+      bit [31:0] later[6];
+      longint counted = 0;
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      // windows of 8 pilot positions and two good windows to lock, so lock
+      // comes early at any lane count
+      lock_value = 32'h0002_0823;
+      trg_channel_set_noise(channel, 24.0);
+      notes.push_back(mode_text());
+      start_slip();
+      await_lock(400, "before the steps");
+      for (int k = 0; k < 6; k++) begin
+        quiet_register_port();
+        read_counters(earlier);
+        step_ahead(4, (first_pilot_lane() + 9 + 5 * k) % lanes, k % 2 ? -PI / 2 - PI / 8 : PI / 2 + PI / 8);
+        run_words(8 + 2 * spacing / lanes);
+        clocks(latency + 8);
+        if (!locked_out) fail($sformatf("lock lost at step %0d", k));
+        read_counters(later);
+        reading = 1'b1;
+        for (int p = 0; p < 2; p++) counted += (later[p] - earlier[p]) + (later[2+p] - earlier[2+p]);
+        run_words(sf_words);
+      end
+      drain();
+      notes.push_back($sformatf("%0d slips and corrected symbols counted over six steps", counted));
+      if (counted == 0) fail("no slip counted while locked");
+    endtask
+
+    // pilot magnitudes change from word to word around the floor, so a
+    // magnitude taken from another word moves the slip decisions
+    task test_slip_floor_words();
+      real gain[2] = '{1.0, 0.5};
+      est_mode = EST_BLIND;
+      format = FORMAT_QPSK;
+      // pilots give a magnitude of about 287 at unit gain and 143 at half gain
+      floor_value = 200;
+      trg_channel_set_phase(channel, 0.0, 0.0, PI / 2);
+      notes.push_back($sformatf("%s, floor %0d", mode_text(), floor_value));
+      start_slip();
+      while (stream.words < scale) begin
+        trg_channel_set_signal(channel, gain[trg_rng_below(rng, 2)]);
+        if (stream.words % 16 == 5) step_ahead(2, trg_rng_below(rng, lanes), quarter_step());
+        run_words(1);
+      end
+      trg_channel_set_signal(channel, 1.0);
+      drain();
+      notes.push_back($sformatf("%0d and %0d slip flags", slip_words[0].size(), slip_words[1].size()));
+      if (slip_words[0].size() == 0 || slip_words[1].size() == 0) fail("no slip was declared");
+    endtask
+
+    // at gain 4 the pilots saturate, and those with a component at -128 have
+    // a magnitude of exactly 1023; the floor is set there, then one above,
+    // then back
+    task test_slip_floor_edge();
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      sf_words = 8;
+      floor_value = 1023;
+      trg_channel_set_signal(channel, 4.0);
+      trg_channel_set_phase(channel, 0.0, 0.0, PI);
+      notes.push_back($sformatf("%s, gain 4, floors 1023, 1024, 1023", mode_text()));
+      start_slip();
+      run_words(scale / 3);
+      commit_floor(1024);
+      run_words(scale / 3);
+      commit_floor(1023);
+      while (stream.words < scale) begin
+        if (stream.words % 12 == 3) step_ahead(2, trg_rng_below(rng, lanes), PI / 2);
+        run_words(1);
+      end
+      drain();
+      notes.push_back($sformatf("%0d and %0d slip flags", slip_words[0].size(), slip_words[1].size()));
+      if (slip_words[0].size() == 0 || slip_words[1].size() == 0) fail("no slip was declared");
+    endtask
+
+    virtual task run_extra(output bit known);
+      known = 1'b1;
+      case (name)
+        "slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge": begin
+          fork
+            watch_ports();
+            poll_status();
+          join_none
+          budget = 100 * longint'(scale) + 100000;
+          case (name)
+            "slip_random": test_slip_random();
+            "slip_counted": test_slip_counted();
+            "slip_floor_words": test_slip_floor_words();
+            default: test_slip_floor_edge();
+          endcase
+        end
+        default: super.run_extra(known);
+      endcase
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,13 @@
+# label, test, seed, plusargs
+DV_TESTS_SLIP = \
+	slip_random_201:slip_random:201:+WORDS=1500 \
+	slip_random_202:slip_random:202:+WORDS=1500
+
+# run on the LANES = 16 model
+DV_TESTS_SLIP_16 = \
+	slip_random_211:slip_random:211:+WORDS=3000 \
+	slip_random_212:slip_random:212:+WORDS=3000 \
+	slip_random_213:slip_random:213:+WORDS=3000 \
+	slip_counted:slip_counted:214: \
+	slip_floor_words:slip_floor_words:215: \
+	slip_floor_edge:slip_floor_edge:216:
