@@ -36,7 +36,13 @@ First round
      - critical
      - About 200 cells per lane-phase, 16-lane group modules, hierarchical
        synthesis, layout unit by unit.
-     - Not run yet: ``make synth`` with the complete BPS unit.
+     - ``make synth`` per unit (physical design chapter). The complete
+       trg_bps on the reduced-precision arithmetic came to about 980 cells
+       per lane-phase at LANES = 16 in a Yosys mapping run outside the make
+       targets, and its ``make synth`` run did not finish. It is above the
+       400 ceiling and is not in this tree (known issue). trg_comp is about
+       6,600 cells per lane and polarization at LANES = 16
+       (``make synth``), so BPS is not the only large unit.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols; in pilot and BPS mode every declared slip was false.
@@ -85,8 +91,13 @@ First round
      - major
      - Unwrap and slope error leave the payload path; carry-save trees in
        BPS; 30 clocks.
-     - The latency checker of every test (30 clocks at LANES = 256). Timing
-       of the stages is not run yet.
+     - The latency checker of every test (30 clocks at LANES = 256). Slack
+       at the slow corner before placement (``make synth``): trg_fo_track
+       +794 ps at LANES = 256, trg_csr +965 ps, trg_comp +486 ps,
+       trg_ingress +526 ps and trg_pilot_est +697 ps at LANES = 16.
+       trg_slip in its earlier form missed by 135 ps at LANES = 16; its
+       current form, with the scans registered before the decision, has not
+       been through ``make synth``. trg_interp and trg_bps did not finish.
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.

@@ -128,7 +128,9 @@ hour and a unit past about 60,000 cells does not fit the layout machine.
 Results
 -------
 
-The figures below were measured on the design with the earlier BPS unit.
+The figures below were measured on the design with the pilot-only BPS unit
+and with trg_slip in its earlier form, before its scans were registered ahead
+of the slip decision. The current trg_slip has not been through ``make synth``.
 Slack is the worst setup slack at the slow corner before placement. Total
 negative slack was zero in every run but that of ``trg_slip``, where it was
 -4,850 ps. Rows at LANES = 16 were run with ``SYN_LANES=16`` because the

@@ -44,6 +44,18 @@ Running
    * - ``make rsnr``
      - RSNR at BER 1e-2 for DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6
        symbols per SNR point.
+   * - ``make test-unit``
+     - The unit testbenches of trg_bps and trg_slip at LANES = 16 and 4.
+   * - ``make perf``
+     - The performance figures on the RTL over 10^6 payload symbols per
+       point: RSNR cost, quantization loss, AWGN penalty per format and mode,
+       slips per averaging mode, throughput and latency. ``PERF_LANES``
+       selects the model.
+   * - ``make qloss``
+     - The same losses from the C models alone, bit-true against double
+       precision, for each candidate set of BPS widths.
+   * - ``make formal``
+     - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
      - The mutant table ``dv/mutants.tsv`` against its tests.
 
@@ -89,8 +101,11 @@ Test plan
      - Pilot marks, pilot symbols and the power registers.
    * - ``rotation_table``
      - Phases swept through the final derotation.
-   * - ``ber_awgn``
-     - 16QAM BER against AWGN theory with phase noise off.
+   * - ``ber_awgn``, ``awgn``
+     - BER against AWGN theory with phase noise off, for each format in
+       pilot-only, pilot and BPS, and blind mode. The SNR penalty must stay
+       within 0.3 dB plus three standard deviations of the run's own error
+       count (``+STRICT`` drops the margin, as ``make perf`` does).
    * - ``rsnr``
      - RSNR cost in pilot-only mode (outside the regression).
    * - ``lock_loss``
@@ -118,11 +133,48 @@ Test plan
    * - ``false_slips``
      - No false slip from a lone bad pilot at QPSK 7 dB and 16QAM 8 dB, and
        none from two pilots in one block.
-   * - ``freq_track``, ``freq_noise``, ``freq_restart``
-     - Frequency steps and ramps through 0, +/-100 and +/-200 MHz at every
-       spacing, reacquisition at +200 MHz and S = 128 after a long
-       noise-only stretch, and restarts after a commit and a datapath reset.
+   * - ``loop_step``, ``loop_ramp``
+     - Frequency steps through 0, +/-100 and +/-200 MHz at every spacing in
+       each estimation mode, phase noise off at 20 dB. FREQ averaged over the
+       last 256 words must lie within 0.2 MHz of the offset. Ramps must lag
+       by no more than r 2^GAIN_I max(1, S / LANES) + 0.2 MHz, the
+       steady-state lag of the integrator for a ramp of r per word.
+   * - ``loop_restart``, ``loop_reinit``, ``freq_restart``
+     - Restarts after a commit and a datapath reset, and a reinitialization
+       by the lock state machine while the loop holds a state other than its
+       initial value.
+   * - ``freq_noise``
+     - Reacquisition at +200 MHz and S = 128 after a long noise-only stretch.
+   * - ``power_reset``
+     - The power registers right after a datapath reset.
+   * - ``lock_reset``
+     - Datapath resets while locked under traffic, with STATUS read from the
+       first cycle after each reset, then the power registers and a counter
+       snapshot.
+   * - ``slip_random``
+     - Random blind-mode configurations with phase-noise slips and directed
+       quarter-turn steps, reading STATUS often.
+   * - ``slip_counted``, ``slip_floor_words``, ``slip_floor_edge``
+     - A slip counted while locked, and pilot magnitudes at, below and above
+       the floor deciding a slip.
+   * - ``throughput``
+     - Latency of every word measured apart from the scoreboard, through
+       commits.
 
-The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track and trg_comp
-are bound in every test. The checkers of trg_ingress and trg_interp are not
-bound yet, because their ports name internal signals.
+The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track, trg_comp,
+trg_ingress and trg_interp are bound in every test. The ingress and interp
+checkers assert that the sequence number leaving each delay line is the one
+that entered it the line's depth earlier, in order.
+
+Unit testbenches
+----------------
+
+The unit testbenches drive trg_bps and trg_slip through their own ports at
+LANES = 16 and 4. Expected values come from the model's own BPS and slip
+functions, fed through a small DPI layer with what the bench drives. The BPS
+bench checks the fine index of every lane and the quadrant of every pilot
+over all 144 combinations of format, phases, span, averaging, window and
+joint or per-polarization averaging, with gaps, restarts, commits and resets,
+and directed ties, pilot exclusion and short windows. The slip bench places
+slips at every lane position, at word boundaries and before gaps, and pilot
+magnitudes at and around the floor.
