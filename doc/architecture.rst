@@ -158,3 +158,16 @@ The following rules were settled while the specification was written.
        for a configuration.
    * - Coarse delay line
      - Held inside trg_bps with the word rather than in trg_ingress.
+   * - BPS widths
+     - The search runs on an 8-bit copy of the symbol (BPS_RED_W), with
+       levels 16 units apart and errors clamped at 15 before squaring. A
+       7-bit copy clips the 64QAM corner points in blind mode, where the
+       symbol is still turned by the carrier, and an error clamp of 7 costs
+       QPSK 0.17 dB (``make qloss``).
+   * - Loop integrator
+     - The integrator carries LOOP_FRAC = 15 fraction bits, so every gain
+       keeps the whole scaled error and the loop settles with no dead zone.
+   * - Datapath reset and register effects
+     - An edge at which ``rst_n`` is low discards every register effect due
+       at that edge or later, including effects of words already out, so no
+       effect of a word accepted before the reset lands after it.
