@@ -96,8 +96,8 @@ First round
        +794 ps at LANES = 256, trg_csr +965 ps, trg_comp +486 ps,
        trg_ingress +526 ps and trg_pilot_est +697 ps at LANES = 16.
        trg_slip in its earlier form missed by 135 ps at LANES = 16; its
-       current form, with the scans registered before the decision, has not
-       been through ``make synth``. trg_interp and trg_bps did not finish.
+       current form, with the scans registered before the decision, has
+       +330 ps. trg_interp and trg_bps did not finish.
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.

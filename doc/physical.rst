@@ -128,9 +128,9 @@ hour and a unit past about 60,000 cells does not fit the layout machine.
 Results
 -------
 
-The figures below were measured on the design with the pilot-only BPS unit
-and with trg_slip in its earlier form, before its scans were registered ahead
-of the slip decision. The current trg_slip has not been through ``make synth``.
+The figures below were measured on the design with the pilot-only BPS unit.
+The first trg_slip row is its earlier form, the second its current form,
+with the scans registered ahead of the slip decision.
 Slack is the worst setup slack at the slow corner before placement. Total
 negative slack was zero in every run but that of ``trg_slip``, where it was
 -4,850 ps. Rows at LANES = 16 were run with ``SYN_LANES=16`` because the
@@ -182,7 +182,13 @@ full-size runs did not finish, and all rows were run with a keep size of
      - 23,342
      - 3,201
      - -134.8
-     - ``make synth SYN_LANES=16``, keep size 2,000
+     - ``make synth SYN_LANES=16``, keep size 2,000 (earlier form)
+   * - trg_slip
+     - 16
+     - 22,051
+     - 3,129
+     - 330.3
+     - ``make synth SYN_UNITS=trg_slip SYN_LANES=16``
 
 The worst path of each unit ends at a register inside the unit:
 
@@ -203,8 +209,9 @@ The worst path of each unit ends at a register inside the unit:
    * - trg_pilot_est
      - First CORDIC stage (991 ps)
    * - trg_slip
-     - Unwrapped step through the step scan of a 16-lane group into the
-       slip decision (1,820 ps), which fails
+     - Earlier form: unwrapped step through the step scan of a 16-lane group
+       into the slip decision (1,820 ps), which failed. The current form
+       registers the scans first and meets timing.
 
 In ``trg_comp`` the two 16-lane groups hold 101,000 cells each, about
 6,300 cells per lane. The four 10 x 11 bit products of the fine derotation

@@ -85,7 +85,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | Quantization loss, RTL against the double model, pilot-only, LANES = 16 | within 0.15 dB | 0.030 dB (100 kHz, 0 ps/nm), 0.046 dB (1 MHz, 10,000 ps/nm) | `make perf PERF_LANES=16` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | RSNR cost of the algorithm with BPS, C bit-true model | at most 0.3 dB | 0.13 dB pilot and BPS, 0.17 dB blind | `make qloss` |
-| Slack at the slow corner before placement | positive | +486 to +965 ps for trg_fo_track, trg_csr, trg_comp, trg_ingress, trg_pilot_est; trg_slip (earlier form) -135 ps | `make synth` (lane counts in `doc/physical.rst`) |
+| Slack at the slow corner before placement | positive | +330 to +965 ps for trg_fo_track, trg_csr, trg_comp, trg_ingress, trg_pilot_est, trg_slip | `make synth` (lane counts in `doc/physical.rst`) |
 | Mutants of the tested units | every row killed or settled | see `dv/mutants.tsv` | `make mutants` |
 
 ## Known issues
@@ -113,9 +113,9 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   (`make synth`), so it too is far above what the full-size block can hold.
   The layout of the whole top at LANES = 4 synthesized to 212,714 cells, two
   thirds of them flip-flops of the look-ahead delay lines.
-- trg_slip in its current form has not been through `make synth`; its
-  earlier form missed timing by 135 ps at LANES = 16. The cross-group carry
-  and the offset broadcast still share a stage with other logic.
+- In trg_slip the cross-group carry and the offset broadcast still share a
+  stage with other logic. The unit meets timing before placement at
+  LANES = 16 (+330 ps) but has not been synthesized at LANES = 256.
 - `make synth` has not run at LANES = 256 for trg_ingress, trg_pilot_est,
   trg_interp, trg_slip and trg_comp, nor at all for trg_interp and trg_bps.
   `make pnr` has not finished for any unit.
