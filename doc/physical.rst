@@ -219,10 +219,10 @@ and their sums make up most of it, and 680 flip-flops per lane are the
 quadrant hold, which at LANES = 16 is 17 stages deep and at LANES = 256 two
 stages.
 
-``make pnr UNIT=trg_csr`` was run with the flow's default scripts. It
-reached detailed routing, but the router had not cleared its violations at
-the time of writing, so no routed figure is given. The cell counts include
-the wrapper registers and the buffers and clock tree inserted by the flow.
+``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
+reached the final stage with no router DRC violations. The cell counts
+include the wrapper registers and the buffers and clock tree inserted by the
+flow.
 
 .. list-table::
    :header-rows: 1
@@ -243,11 +243,16 @@ the wrapper registers and the buffers and clock tree inserted by the flow.
      - 1,373
      - 346.9
      - 0.5
-   * - Global routing
-     - ``-``
-     - ``-``
+   * - Routing
+     - 9,731
+     - 1,373
      - 301.8
      - 6.7
+   * - Final report
+     - 9,731
+     - 1,373
+     - 350.5
+     - 20.8
 
 Not run
 -------
@@ -264,5 +269,5 @@ The following were not run, so no figure above stands for them:
   the specification had not landed.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` to the end for any unit, and the gate-level simulation of a
-  synthesized netlist.
+- ``make pnr`` for any unit but trg_csr, and the gate-level simulation of a
+  synthesized or routed netlist.

@@ -86,6 +86,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | RSNR cost of the algorithm with BPS, C bit-true model | at most 0.3 dB | 0.13 dB pilot and BPS, 0.17 dB blind | `make qloss` |
 | Slack at the slow corner before placement | positive | +330 to +965 ps for trg_fo_track, trg_csr, trg_comp, trg_ingress, trg_pilot_est, trg_slip | `make synth` (lane counts in `doc/physical.rst`) |
+| Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Mutants of the tested units | every row killed or settled | see `dv/mutants.tsv` | `make mutants` |
 
 ## Known issues
@@ -118,7 +119,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   LANES = 16 (+330 ps) but has not been synthesized at LANES = 256.
 - `make synth` has not run at LANES = 256 for trg_ingress, trg_pilot_est,
   trg_interp, trg_slip and trg_comp, nor at all for trg_interp and trg_bps.
-  `make pnr` has not finished for any unit.
+  `make pnr` has finished for trg_csr only.
 - Two adjacent pilots both received in the wrong quadrant confirm a false
   slip, or let a real one outlive one pilot, as the confirmation rule allows.
   A single bad pilot decides alone when the next pilot fails the floor or is
