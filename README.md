@@ -87,7 +87,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | RSNR cost of the algorithm with BPS, C bit-true model | at most 0.3 dB | 0.13 dB pilot and BPS, 0.17 dB blind | `make qloss` |
 | Slack at the slow corner before placement | positive | +330 to +965 ps for trg_fo_track, trg_csr, trg_comp, trg_ingress, trg_pilot_est, trg_slip | `make synth` (lane counts in `doc/physical.rst`) |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
-| Mutants of the tested units | every row killed or settled | see `dv/mutants.tsv` | `make mutants` |
+| Mutants of the tested units | every row killed or settled | 24 killed, 2 waived as equivalent, 4 without a catching test that passes on this tree (M01, M15, M20, M24) | `make mutants` |
 
 ## Known issues
 
@@ -132,3 +132,6 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   seen earlier was found: the model applied register effects of words that
   had left before a datapath reset; `lock_reset` covers it.
 - Coverage collection is not written.
+- `.ci/run` took 43 minutes on 8 cores against an aim of ten. Most of it is
+  the mutant step, which builds a LANES = 256 model for row M17 with two
+  compile jobs, and the two full regression models.
