@@ -96,6 +96,15 @@ void trg_push_event(struct trg_core *core, const struct trg_event *event)
     core->event_tail++;
 }
 
+/* a datapath reset discards every register effect due at its edge or later,
+ * also those of words that have already left the output */
+void trg_drop_due_events(struct trg_core *core)
+{
+    while (core->event_tail > core->event_head &&
+           core->events[(core->event_tail - 1) % core->event_cap].edge >= core->edge)
+        core->event_tail--;
+}
+
 struct trg_output *trg_push_output(struct trg_core *core, uint32_t **data, double **sym)
 {
     int64_t sym_len = 4 * (int64_t)core->lanes;
@@ -211,10 +220,7 @@ static void datapath_reset(struct trg_core *core)
     while (core->out_tail > core->out_head &&
            core->outputs[(core->out_tail - 1) % core->out_cap].release_edge >= core->edge)
         core->out_tail--;
-    while (core->event_tail > core->event_head &&
-           core->events[(core->event_tail - 1) % core->event_cap].accept_edge + core->latency - 1 >=
-               core->edge)
-        core->event_tail--;
+    trg_drop_due_events(core);
 
     core->reset_index = core->next_index;
     core->next_ready = core->next_coarse = core->next_fine = core->next_index;

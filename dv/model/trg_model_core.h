@@ -283,6 +283,7 @@ void trg_core_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
                    const uint32_t *in_data, int apb_write, int apb_addr, uint32_t apb_wdata,
                    int apb_strb);
 void trg_push_event(struct trg_core *core, const struct trg_event *event);
+void trg_drop_due_events(struct trg_core *core);
 struct trg_output *trg_push_output(struct trg_core *core, uint32_t **data, double **sym);
 int trg_pop_output(struct trg_core *core, struct trg_output *output, uint32_t *data,
                    double *sym);

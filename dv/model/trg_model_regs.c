@@ -115,13 +115,10 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
     int write = presetn && apb_write;
     int accepted_sof = rst_n && in_valid && in_sof;
 
-    /* counters. A datapath reset wins over every effect still pending at
-     * its edge, also those of words that have already left the output. */
+    /* counters */
     memset(delta, 0, sizeof(delta));
     if (!rst_n)
-        while (core->event_tail > core->event_head &&
-               core->events[(core->event_tail - 1) % core->event_cap].edge >= core->edge)
-            core->event_tail--;
+        trg_drop_due_events(core);
     trg_apply_events(core, delta);
     if (accepted_sof)
         delta[TRG_SUPERFRAMES]++;
