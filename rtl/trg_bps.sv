@@ -12,32 +12,64 @@ module trg_bps
   localparam int NSLOT = nslot(LANES);
   localparam int PGROUP = LANES / NSLOT;
   localparam int SLOT_W = (NSLOT > 1) ? $clog2(NSLOT) : 1;
+  localparam int LOOK = la_bps(LANES);
   localparam int DEPTH = st_fine(LANES) - st_coarse(LANES);
-  localparam int QUAD_STAGES = 2;
+  localparam int PHASES = 16;
+  localparam int COL_W = $clog2(PHASES);
+  localparam int GROUP = (LANES < 16) ? LANES : 16;
+  localparam int NGROUP = LANES / GROUP;
+  localparam int SUBGROUPS = PGROUP / GROUP;
+  // groups kept behind the word, for half a sliding window or a block started in an earlier word
+  localparam int BEHIND = ((LANES < 64 && 64 - LANES > 32) ? 64 - LANES : 32) / GROUP;
+  localparam int EXT = BEHIND + NGROUP * (LOOK + 1);
+  // running sums are kept only for the groups that half a sliding window reaches
+  localparam int BEHIND_RUN = 32 / GROUP;
+  localparam int ERR_W = $clog2(BPS_ERR_MAX + 1);
+  localparam int CH_W = 2 * ERR_W + 2;
+  localparam int RUN_W = CH_W + $clog2(GROUP);
+  localparam int SUM_W = CH_W + 6;
+  localparam int POS_W = 6;
+  // groups a window or block can reach on either side of its own
+  localparam int REACH = (64 / GROUP - 1 > 32 / GROUP) ? 64 / GROUP - 1 : 32 / GROUP;
+  localparam int INDEX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
+
+  // stages after the input registers
+  localparam int ST_ROTATE = 1;
+  localparam int ST_COUNT = 2;
+  localparam int ST_WINDOW = 4 + LOOK;
+  localparam int ST_PICK = 5 + LOOK;
+  localparam int ST_LAST = 6 + LOOK;
 
   typedef struct packed {
-    logic                             sof;
-    logic                             framed;
-    logic                             restart;
-    logic                             cut_after;
-    logic [SEQ_W-1:0]                 seq;
-    word_cfg_t                        cfg;
-    logic [LANES-1:0]                 pilot;
-    logic [1:0][NSLOT-1:0][1:0]       pval;
+    logic sof;
+    logic framed;
+    logic restart;
+    logic cut_after;
+    logic [SEQ_W-1:0] seq;
+    word_cfg_t cfg;
+    logic [LANES-1:0] pilot;
+    logic [1:0][NSLOT-1:0][1:0] pval;
     logic [1:0][NSLOT-1:0][MAG_W-1:0] pmag;
   } header_t;
 
-  header_t                              header_in;
-  header_t                              header_out;
-  logic    [      1:0][ NSLOT-1:0]      sign_i;
-  logic    [      1:0][ NSLOT-1:0]      sign_q;
-  logic    [NSLOT-1:0]                  group_flag;
-  logic    [NSLOT-1:0][SLOT_W-1:0]      group_rank;
-  logic    [      1:0][ NSLOT-1:0]      pilot_sign_i;
-  logic    [      1:0][ NSLOT-1:0]      pilot_sign_q;
-  logic    [NSLOT-1:0]                  pilot_flag;
-  logic    [      1:0][ NSLOT-1:0][1:0] slot_quad;
-  logic    [      1:0][ NSLOT-1:0][1:0] pilot_quad;
+  typedef struct packed {
+    logic sof;
+    logic restart;
+    logic cut_after;
+    logic active;
+    logic blind;
+    fmt_e fmt;
+    logic sliding;
+    logic phases16;
+    logic joint;
+    logic [1:0] window;
+  } ctl_t;
+
+  header_t header_in;
+  header_t header_out;
+  ctl_t ctl_in;
+  ctl_t [ST_LAST:0] ctl;
+  logic [ST_LAST:0] valid;
 
   // word delay
   assign header_in = '{
@@ -89,69 +121,257 @@ module trg_bps
   assign word_out.pval = header_out.pval;
   assign word_out.pmag = header_out.pmag;
 
-  // every lane at the zero angle
-  assign fine.idx = {(2 * LANES) {IDX_W'(ZERO_IDX)}};
-
-  // signs of the pilot lane of every group, where RND(c * 512, 9) = c
+  // decoded word configuration at every stage
   always_comb begin
-    sign_i = '0;
-    sign_q = '0;
-    for (int group = 0; group < NSLOT; group++) begin
-      group_flag[group] = |coarse.pilot[group*PGROUP+:PGROUP];
-      for (int lane = group * PGROUP; lane < (group + 1) * PGROUP; lane++) begin
-        for (int pol = 0; pol < 2; pol++) begin
-          sign_i[pol][group] |= coarse.pilot[lane] & coarse.sym[pol][lane][CSYM_W-1];
-          sign_q[pol][group] |= coarse.pilot[lane] & coarse.sym[pol][lane][2*CSYM_W-1];
-        end
-      end
+    ctl_in.sof = coarse.sof;
+    ctl_in.restart = coarse.restart;
+    ctl_in.cut_after = coarse.cut_after;
+    ctl_in.active = coarse.framed && coarse.cfg.est != EST_PILOT;
+    ctl_in.blind = est_eff(coarse.cfg.est) == EST_BLIND;
+    ctl_in.fmt = fmt_eff(coarse.cfg.fmt);
+    ctl_in.sliding = coarse.cfg.sliding;
+    ctl_in.phases16 = coarse.cfg.phases16;
+    ctl_in.joint = coarse.cfg.joint;
+    ctl_in.window = 2'(window_log2(coarse.cfg.window) - 4);
+  end
+
+  assign ctl[0]   = ctl_in;
+  assign valid[0] = coarse.valid;
+
+  for (genvar s = 1; s <= ST_LAST; s++) begin : g_stage
+    always_ff @(posedge clk) begin
+      ctl[s] <= ctl[s-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) valid[s] <= 1'b0;
+      else valid[s] <= valid[s-1];
     end
   end
+
+  // pilot marks
+  logic [LANES-1:0] pilot_rotate;
+  logic [LANES-1:0] pilot_count;
+  logic [LANES-1:0] pilot_last;
+  logic [LANES-1:0] count;
 
   always_ff @(posedge clk) begin
-    pilot_flag   <= group_flag;
-    pilot_sign_i <= sign_i;
-    pilot_sign_q <= sign_q;
-  end
-
-  // slot k is the k-th group holding a pilot
-  if (NSLOT > 1) begin : g_rank
-    always_comb begin
-      logic [SLOT_W-1:0] count;
-      count = '0;
-      for (int group = 0; group < NSLOT; group++) begin
-        group_rank[group] = count;
-        count = count + SLOT_W'(pilot_flag[group]);
-      end
-    end
-  end else begin : g_single
-    assign group_rank = '0;
-  end
-
-  always_comb begin
-    slot_quad = '0;
-    for (int slot = 0; slot < NSLOT; slot++) begin
-      for (int group = slot; group < NSLOT; group++) begin
-        for (int pol = 0; pol < 2; pol++) begin
-          if (pilot_flag[group] && group_rank[group] == SLOT_W'(slot)) begin
-            slot_quad[pol][slot] |= {
-              pilot_sign_q[pol][group], pilot_sign_i[pol][group] ^ pilot_sign_q[pol][group]
-            };
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pilot_quad <= slot_quad;
+    pilot_rotate <= coarse.pilot;
+    pilot_count  <= pilot_rotate;
   end
 
   trg_delay #(
-      .W    (2 * NSLOT * 2),
-      .DEPTH(DEPTH - QUAD_STAGES)
-  ) u_quad (
+      .W    (LANES),
+      .DEPTH(ST_LAST - ST_COUNT)
+  ) u_pilot (
       .clk (clk),
-      .din (pilot_quad),
-      .dout(fine.pquad)
+      .din (pilot_count),
+      .dout(pilot_last)
   );
+
+  assign count = {LANES{ctl[ST_COUNT].active}} & ~pilot_count;
+
+  // distances and running sums per group
+  logic [NGROUP-1:0][1:0][PHASES-1:0][1:0] group_sign;
+  logic [NGROUP-1:0][LOOK:0][1:0][PHASES-1:0][RUN_W-1:0] group_total;
+  logic [NGROUP-1:0][LOOK:0][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] group_run;
+
+  for (genvar g = 0; g < NGROUP; g++) begin : g_group
+    logic [1:0][GROUP-1:0][2*CSYM_W-1:0] group_sym;
+
+    assign group_sym[0] = coarse.sym[0][g*GROUP+:GROUP];
+    assign group_sym[1] = coarse.sym[1][g*GROUP+:GROUP];
+
+    trg_bps_group #(
+        .GROUP (GROUP),
+        .LOOK  (LOOK),
+        .PHASES(PHASES)
+    ) u_group (
+        .clk       (clk),
+        .sym       (group_sym),
+        .fmt_reduce(ctl[0].fmt),
+        .blind     (ctl[ST_ROTATE].blind),
+        .fmt_slice (ctl[ST_COUNT].fmt),
+        .pilot     (pilot_count[g*GROUP+:GROUP]),
+        .count     (count[g*GROUP+:GROUP]),
+        .joint     (ctl[ST_COUNT].joint),
+        .psign     (group_sign[g]),
+        .total     (group_total[g]),
+        .run       (group_run[g])
+    );
+  end
+
+  // pilot signs per slot group, and the slot each group feeds
+  logic [NSLOT-1:0][1:0][PHASES-1:0][1:0] slot_sign;
+  logic [NSLOT-1:0][NSLOT-1:0] slot_select;
+  logic [NSLOT-1:0][1:0][PHASES-1:0][1:0] slot_sign_last;
+  logic [NSLOT-1:0][NSLOT-1:0] slot_select_last;
+
+  always_ff @(posedge clk) begin
+    logic [SLOT_W:0] rank;
+    rank = '0;
+    slot_sign   <= '0;
+    slot_select <= '0;
+    for (int sg = 0; sg < NSLOT; sg++) begin
+      logic has_pilot;
+      logic [1:0][PHASES-1:0][1:0] sign_or;
+      has_pilot = |pilot_count[sg*PGROUP+:PGROUP];
+      sign_or   = '0;
+      for (int sub = 0; sub < SUBGROUPS; sub++) sign_or |= group_sign[sg*SUBGROUPS+sub];
+      slot_sign[sg] <= sign_or;
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        if (has_pilot && rank == (SLOT_W + 1)'(slot)) slot_select[slot][sg] <= 1'b1;
+      end
+      rank = rank + (SLOT_W + 1)'(has_pilot);
+    end
+  end
+
+  trg_delay #(
+      .W    ($bits(slot_sign) + $bits(slot_select)),
+      .DEPTH(ST_LAST - ST_COUNT - 1)
+  ) u_slot (
+      .clk (clk),
+      .din ({slot_sign, slot_select}),
+      .dout({slot_sign_last, slot_select_last})
+  );
+
+  // visibility of the look-ahead words
+  logic own_sof;
+  logic own_restart;
+  logic own_sliding;
+  logic [1:0] own_window;
+  logic [LOOK:0] visible;
+
+  assign own_sof = ctl[ST_WINDOW].sof;
+  assign own_restart = ctl[ST_WINDOW].restart;
+  assign own_sliding = ctl[ST_WINDOW].sliding;
+  assign own_window = ctl[ST_WINDOW].window;
+
+  assign visible[0] = 1'b1;
+
+  // a block also ends at the next superframe start
+  for (genvar j = 1; j <= LOOK; j++) begin : g_visible
+    assign visible[j] = visible[j-1] && !ctl[ST_WINDOW-j+1].cut_after &&
+        (own_sliding || !ctl[ST_WINDOW-j].sof);
+  end
+
+  // trailing groups and position of the last valid word
+  logic [BEHIND-1:0][1:0][PHASES-1:0][RUN_W-1:0] context_total;
+  logic [BEHIND-1:BEHIND-BEHIND_RUN][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] context_run;
+  logic [POS_W-1:0] context_pos;
+  logic [POS_W-1:0] pos;
+
+  logic [EXT-1:0][1:0][PHASES-1:0][RUN_W-1:0] ext_total;
+  logic [EXT-1:0][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] ext_run;
+
+  for (genvar e = 0; e < EXT; e++) begin : g_ext
+    if (e < BEHIND - BEHIND_RUN) begin : g_context_total
+      assign ext_total[e] = own_restart ? '0 : context_total[e];
+      assign ext_run[e]   = '0;
+    end else if (e < BEHIND) begin : g_context
+      assign ext_total[e] = own_restart ? '0 : context_total[e];
+      assign ext_run[e]   = own_restart ? '0 : context_run[e];
+    end else begin : g_word
+      localparam int WORD = (e - BEHIND) / NGROUP;
+      localparam int G = (e - BEHIND) % NGROUP;
+
+      assign ext_total[e] = visible[WORD] ? group_total[G][LOOK-WORD] : '0;
+      assign ext_run[e]   = visible[WORD] ? group_run[G][LOOK-WORD] : '0;
+    end
+  end
+
+  assign pos = own_sof ? '0 : context_pos + POS_W'(LANES % (1 << POS_W));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < BEHIND; i++) context_total[i] <= '0;
+      for (int i = BEHIND - BEHIND_RUN; i < BEHIND; i++) context_run[i] <= '0;
+      context_pos <= '0;
+    end else if (valid[ST_WINDOW]) begin
+      for (int i = 0; i < BEHIND; i++) context_total[i] <= ext_total[i+NGROUP];
+      for (int i = BEHIND - BEHIND_RUN; i < BEHIND; i++) context_run[i] <= ext_run[i+NGROUP];
+      context_pos <= pos;
+    end
+  end
+
+  // window sums and decisions per group
+  logic [1:0][LANES-1:0][IDX_W-1:0] fine_idx;
+  logic [NGROUP-1:0][1:0][COL_W-1:0] pilot_col;
+
+  for (genvar g = 0; g < NGROUP; g++) begin : g_window
+    localparam int FIRST = BEHIND + g - REACH;
+
+    logic [1:0][GROUP-1:0][PHASES-1:0][SUM_W-1:0] window_sum;
+    logic [1:0][GROUP-1:0][IDX_W-1:0] idx;
+    logic [2*REACH:0][1:0][PHASES-1:0][RUN_W-1:0] near_total;
+    logic [2*REACH:0][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] near_run;
+
+    // groups within reach of this one, zero beyond the extended word
+    for (genvar e = 0; e <= 2 * REACH; e++) begin : g_near
+      if (FIRST + e >= 0 && FIRST + e < EXT) begin : g_inside
+        assign near_total[e] = ext_total[FIRST+e];
+        assign near_run[e]   = ext_run[FIRST+e];
+      end else begin : g_outside
+        assign near_total[e] = '0;
+        assign near_run[e]   = '0;
+      end
+    end
+
+    trg_bps_window #(
+        .GROUP  (GROUP),
+        .PHASES (PHASES),
+        .RUN_W  (RUN_W),
+        .SUM_W  (SUM_W),
+        .REACH  (REACH),
+        .INDEX_W(INDEX_W),
+        .POS_W  (POS_W)
+    ) u_window (
+        .index  (INDEX_W'(g)),
+        .pos    (pos),
+        .sliding(own_sliding),
+        .window (own_window),
+        .total  (near_total),
+        .run    (near_run),
+        .sum    (window_sum)
+    );
+
+    trg_bps_pick #(
+        .GROUP (GROUP),
+        .PHASES(PHASES),
+        .SUM_W (SUM_W)
+    ) u_pick (
+        .clk       (clk),
+        .window_sum(window_sum),
+        .phases16  (ctl[ST_PICK].phases16),
+        .active    (ctl[ST_LAST].active),
+        .blind     (ctl[ST_LAST].blind),
+        .pilot     (pilot_last[g*GROUP+:GROUP]),
+        .idx       (idx),
+        .pilot_col (pilot_col[g])
+    );
+
+    assign fine_idx[0][g*GROUP+:GROUP] = idx[0];
+    assign fine_idx[1][g*GROUP+:GROUP] = idx[1];
+  end
+
+  assign fine.idx = fine_idx;
+
+  // quadrant of each pilot at its own fine index
+  always_ff @(posedge clk) begin
+    logic [1:0][NSLOT-1:0][1:0] quad;
+    quad = '0;
+    for (int sg = 0; sg < NSLOT; sg++) begin
+      for (int p = 0; p < 2; p++) begin
+        logic [COL_W-1:0] col;
+        logic [1:0] sign;
+        col = '0;
+        for (int sub = 0; sub < SUBGROUPS; sub++) col |= pilot_col[sg*SUBGROUPS+sub][p];
+        sign = slot_sign_last[sg][p][col];
+        for (int slot = 0; slot < NSLOT; slot++) begin
+          if (slot_select_last[slot][sg]) quad[p][slot] |= {sign[1], sign[1] ^ sign[0]};
+        end
+      end
+    end
+    fine.pquad <= quad;
+  end
 endmodule

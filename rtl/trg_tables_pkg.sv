@@ -343,4 +343,82 @@ package trg_tables_pkg;
     endcase
   endfunction
 
+  // search coefficient cosine, round(2^6 * cos((a - 16) * pi / 64)) half away from zero
+  function automatic logic signed [7:0] bps_cos(logic [4:0] a);
+    case (a)
+      5'd0: return 8'sd45;
+      5'd1: return 8'sd47;
+      5'd2: return 8'sd49;
+      5'd3: return 8'sd51;
+      5'd4: return 8'sd53;
+      5'd5: return 8'sd55;
+      5'd6: return 8'sd56;
+      5'd7: return 8'sd58;
+      5'd8: return 8'sd59;
+      5'd9: return 8'sd60;
+      5'd10: return 8'sd61;
+      5'd11: return 8'sd62;
+      5'd12: return 8'sd63;
+      5'd13: return 8'sd63;
+      5'd14: return 8'sd64;
+      5'd15: return 8'sd64;
+      5'd16: return 8'sd64;
+      5'd17: return 8'sd64;
+      5'd18: return 8'sd64;
+      5'd19: return 8'sd63;
+      5'd20: return 8'sd63;
+      5'd21: return 8'sd62;
+      5'd22: return 8'sd61;
+      5'd23: return 8'sd60;
+      5'd24: return 8'sd59;
+      5'd25: return 8'sd58;
+      5'd26: return 8'sd56;
+      5'd27: return 8'sd55;
+      5'd28: return 8'sd53;
+      5'd29: return 8'sd51;
+      5'd30: return 8'sd49;
+      5'd31: return 8'sd47;
+      default: return 8'sd0;
+    endcase
+  endfunction
+
+  // search coefficient sine, round(2^6 * sin((a - 16) * pi / 64)) half away from zero
+  function automatic logic signed [7:0] bps_sin(logic [4:0] a);
+    case (a)
+      5'd0: return -8'sd45;
+      5'd1: return -8'sd43;
+      5'd2: return -8'sd41;
+      5'd3: return -8'sd38;
+      5'd4: return -8'sd36;
+      5'd5: return -8'sd33;
+      5'd6: return -8'sd30;
+      5'd7: return -8'sd27;
+      5'd8: return -8'sd24;
+      5'd9: return -8'sd22;
+      5'd10: return -8'sd19;
+      5'd11: return -8'sd16;
+      5'd12: return -8'sd12;
+      5'd13: return -8'sd9;
+      5'd14: return -8'sd6;
+      5'd15: return -8'sd3;
+      5'd16: return 8'sd0;
+      5'd17: return 8'sd3;
+      5'd18: return 8'sd6;
+      5'd19: return 8'sd9;
+      5'd20: return 8'sd12;
+      5'd21: return 8'sd16;
+      5'd22: return 8'sd19;
+      5'd23: return 8'sd22;
+      5'd24: return 8'sd24;
+      5'd25: return 8'sd27;
+      5'd26: return 8'sd30;
+      5'd27: return 8'sd33;
+      5'd28: return 8'sd36;
+      5'd29: return 8'sd38;
+      5'd30: return 8'sd41;
+      5'd31: return 8'sd43;
+      default: return 8'sd0;
+    endcase
+  endfunction
+
 endpackage

@@ -8,6 +8,10 @@ rtl/trg_pilot_if.sv
 rtl/trg_quad_if.sv
 rtl/trg_stat_if.sv
 rtl/trg_word_if.sv
+rtl/trg_bps_lane.sv
+rtl/trg_bps_group.sv
+rtl/trg_bps_pick.sv
+rtl/trg_bps_window.sv
 rtl/trg_bps.sv
 rtl/trg_comp.sv
 rtl/trg_comp_group.sv

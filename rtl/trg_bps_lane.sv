@@ -1,0 +1,191 @@
+module trg_bps_lane
+  import trg_pkg::*;
+  import trg_tables_pkg::*;
+#(
+    parameter  int PHASES = 16,
+    localparam int ERR_W  = $clog2(BPS_ERR_MAX + 1),
+    localparam int DIST_W = 2 * ERR_W + 1
+) (
+    input  logic                            clk,
+    input  logic [2*CSYM_W-1:0]             sym,
+    input  fmt_e                            fmt_reduce,
+    input  logic                            blind,
+    input  fmt_e                            fmt_slice,
+    output logic [  PHASES-1:0][       1:0] sign,
+    output logic [  PHASES-1:0][DIST_W-1:0] distance
+);
+  /*verilator no_inline_module*/
+
+  localparam int CENTER = PHASES / 2;
+  localparam int KW = BPS_COEF_SHIFT;
+  localparam int RW = BPS_RED_W;
+  localparam int G = BPS_GRID;
+  localparam int ODD_W = RW + KW;
+  localparam int PROD_W = RW + KW + 1;
+  localparam int ACC_W = PROD_W + 1;
+  localparam int V_W = RW + 1;
+  localparam int E_W = V_W + 2;
+  localparam int ODDS = 1 << (KW - 1);
+  localparam int SHIFT_QAM64 = 6 - G;
+  localparam int SHIFT_OTHER = 7 - G;
+  localparam int LEVEL_QPSK = 144 >> SHIFT_OTHER;
+
+  typedef logic signed [ODD_W-1:0] odd_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [V_W-1:0] v_t;
+  typedef logic signed [E_W-1:0] e_t;
+
+  // coefficient magnitudes, m table steps from the zero angle
+  function automatic int cos_mag(int m);
+    return int'(bps_cos(5'(ZERO_IDX - m)));
+  endfunction
+
+  function automatic int sin_mag(int m);
+    return -int'(bps_sin(5'(ZERO_IDX - m)));
+  endfunction
+
+  function automatic int log2_floor(int value);
+    int result;
+    result = 0;
+    while ((2 << result) <= value) result++;
+    return result;
+  endfunction
+
+  function automatic int trailing_zeros(int value);
+    int result;
+    result = 0;
+    while (((value >> result) & 1) == 0) result++;
+    return result;
+  endfunction
+
+  // odd multiple m from a smaller one, m = 2^k + rest or 2^(k+1) - rest
+  function automatic int odd_rest(int m);
+    int low;
+    low = 1 << log2_floor(m);
+    return (m - low <= 2 * low - m) ? m - low : 2 * low - m;
+  endfunction
+
+  function automatic logic signed [RW-1:0] reduce(logic signed [CSYM_W-1:0] x, int shift);
+    logic signed [CSYM_W:0] rounded;
+    rounded = (CSYM_W + 1)'(x) + (CSYM_W + 1)'(1 << (shift - 1));
+    rounded = rounded >>> shift;
+    if (rounded > (CSYM_W + 1)'((1 << (RW - 1)) - 1)) return RW'((1 << (RW - 1)) - 1);
+    if (rounded < -(CSYM_W + 1)'(1 << (RW - 1))) return RW'(-(1 << (RW - 1)));
+    return rounded[RW-1:0];
+  endfunction
+
+  function automatic v_t rounded(acc_t value);
+    acc_t sum;
+    sum = value + acc_t'(1 << (KW - 1));
+    return V_W'(sum >>> KW);
+  endfunction
+
+  function automatic logic [ERR_W-1:0] error(v_t value, fmt_e format);
+    e_t level;
+    e_t step;
+    e_t diff;
+    e_t size;
+    step = E_W'(value) >>> G;
+    case (format)
+      FMT_QPSK: level = value[V_W-1] ? -E_W'(LEVEL_QPSK) : E_W'(LEVEL_QPSK);
+      FMT_16QAM: begin
+        if (step < -E_W'(2)) step = -E_W'(2);
+        if (step > E_W'(1)) step = E_W'(1);
+        level = (step <<< G) + E_W'(1 << (G - 1));
+      end
+      default: begin
+        if (step < -E_W'(4)) step = -E_W'(4);
+        if (step > E_W'(3)) step = E_W'(3);
+        level = (step <<< G) + E_W'(1 << (G - 1));
+      end
+    endcase
+    diff = E_W'(value) - level;
+    size = diff[E_W-1] ? -diff : diff;
+    return (size > E_W'(BPS_ERR_MAX)) ? ERR_W'(BPS_ERR_MAX) : size[ERR_W-1:0];
+  endfunction
+
+  // reduced symbol
+  logic signed [RW-1:0] red_i;
+  logic signed [RW-1:0] red_q;
+
+  always_ff @(posedge clk) begin
+    if (fmt_reduce == FMT_64QAM) begin
+      red_i <= reduce(sym[CSYM_W-1:0], SHIFT_QAM64);
+      red_q <= reduce(sym[2*CSYM_W-1:CSYM_W], SHIFT_QAM64);
+    end else begin
+      red_i <= reduce(sym[CSYM_W-1:0], SHIFT_OTHER);
+      red_q <= reduce(sym[2*CSYM_W-1:CSYM_W], SHIFT_OTHER);
+    end
+  end
+
+  // odd multiples, shared by every coefficient
+  odd_t [ODDS-1:0] odd_i;
+  odd_t [ODDS-1:0] odd_q;
+
+  assign odd_i[0] = ODD_W'(red_i);
+  assign odd_q[0] = ODD_W'(red_q);
+
+  for (genvar k = 1; k < ODDS; k++) begin : g_odd
+    localparam int M = 2 * k + 1;
+    localparam int REST = odd_rest(M);
+    localparam int LOW = log2_floor(M);
+
+    if (M - (1 << LOW) == REST) begin : g_add
+      assign odd_i[k] = (odd_i[0] <<< LOW) + odd_i[REST/2];
+      assign odd_q[k] = (odd_q[0] <<< LOW) + odd_q[REST/2];
+    end else begin : g_sub
+      assign odd_i[k] = (odd_i[0] <<< (LOW + 1)) - odd_i[REST/2];
+      assign odd_q[k] = (odd_q[0] <<< (LOW + 1)) - odd_q[REST/2];
+    end
+  end
+
+  function automatic prod_t product(odd_t [ODDS-1:0] odd, int coef);
+    if (coef == 0) return '0;
+    return prod_t'(odd[(coef>>trailing_zeros(coef))/2]) <<< trailing_zeros(coef);
+  endfunction
+
+  // products of each column pair, d steps from the centre, 2d steps when blind
+  prod_t [CENTER:0] ic;
+  prod_t [CENTER:0] qs;
+  prod_t [CENTER:0] qc;
+  prod_t [CENTER:0] is;
+
+  for (genvar d = 0; d <= CENTER; d++) begin : g_pair
+    assign ic[d] = blind ? product(odd_i, cos_mag(2 * d)) : product(odd_i, cos_mag(d));
+    assign qs[d] = blind ? product(odd_q, sin_mag(2 * d)) : product(odd_q, sin_mag(d));
+    assign qc[d] = blind ? product(odd_q, cos_mag(2 * d)) : product(odd_q, cos_mag(d));
+    assign is[d] = blind ? product(odd_i, sin_mag(2 * d)) : product(odd_i, sin_mag(d));
+  end
+
+  // rotated symbol per column
+  v_t [PHASES-1:0] rot_i;
+  v_t [PHASES-1:0] rot_q;
+
+  for (genvar b = 0; b < PHASES; b++) begin : g_column
+    localparam int D = (b < CENTER) ? CENTER - b : b - CENTER;
+
+    always_ff @(posedge clk) begin
+      if (b < CENTER) begin
+        rot_i[b] <= rounded(acc_t'(ic[D]) - acc_t'(qs[D]));
+        rot_q[b] <= rounded(acc_t'(qc[D]) + acc_t'(is[D]));
+      end else begin
+        rot_i[b] <= rounded(acc_t'(ic[D]) + acc_t'(qs[D]));
+        rot_q[b] <= rounded(acc_t'(qc[D]) - acc_t'(is[D]));
+      end
+    end
+
+    assign sign[b] = {rot_q[b][V_W-1], rot_i[b][V_W-1]};
+  end
+
+  // squared clamped slicer error
+  always_comb begin
+    for (int b = 0; b < PHASES; b++) begin
+      logic [ERR_W-1:0] err_i;
+      logic [ERR_W-1:0] err_q;
+      err_i = error(rot_i[b], fmt_slice);
+      err_q = error(rot_q[b], fmt_slice);
+      distance[b] = DIST_W'(err_i) * DIST_W'(err_i) + DIST_W'(err_q) * DIST_W'(err_q);
+    end
+  end
+endmodule
