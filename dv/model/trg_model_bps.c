@@ -169,12 +169,6 @@ static int argmin(const double *sums, int phases)
     return best;
 }
 
-static int pilot_quadrant(int code)
-{
-    static const int quadrant[4] = {0, 1, 3, 2};
-    return quadrant[code & 3];
-}
-
 int trg_bps_word(struct trg_core *core, int64_t index)
 {
     const struct trg_word *word = trg_word_at(core, index);
@@ -217,29 +211,6 @@ int trg_bps_word(struct trg_core *core, int64_t index)
         }
     }
 
-    /* quarter-turn unwrap and pilot candidates, blind mode only */
-    if (word->framed && cfg->est_mode == 2) {
-        for (int i = 0; i < lanes; i++) {
-            struct trg_sym *sym = trg_sym_at(core, index * lanes + i);
-            for (int p = 0; p < 2; p++) {
-                int f = sym->fine[p] - 16;
-                if (word->restart && i == 0) {
-                    core->unwrap[p] = 0;
-                    sym->step[p] = 0;
-                } else {
-                    int delta = f - core->prev_fine[p];
-                    int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
-                    core->unwrap[p] += turn;
-                    sym->step[p] = delta + 32 * turn;
-                }
-                core->prev_fine[p] = f;
-                sym->u[p] = core->unwrap[p];
-                if (sym->pilot) {
-                    sym->cand[p] = ((sym->qv[p] - pilot_quadrant(sym->code[p]) - sym->u[p]) % 4 + 4) % 4;
-                    sym->floor_ok[p] = sym->mag[p] >= cfg->floor;
-                }
-            }
-        }
-    }
+    trg_slip_unwrap(core, index);
     return 1;
 }

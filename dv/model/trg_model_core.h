@@ -29,6 +29,9 @@
 #define TRG_BPS_ERR_MAX 15
 #endif
 
+/* fraction bits of the loop integrator */
+#define TRG_LOOP_FRAC 15
+
 /* register effects of a word land LATENCY + TRG_EVENT_DELAY edges after it is accepted */
 #define TRG_EVENT_DELAY 4
 
@@ -264,6 +267,7 @@ void trg_estimate_word(struct trg_core *core, struct trg_word *word);
 int trg_interp_word(struct trg_core *core, int64_t index);
 void trg_bps_distances(struct trg_core *core, int64_t index);
 int trg_bps_word(struct trg_core *core, int64_t index);
+void trg_slip_unwrap(struct trg_core *core, int64_t index);
 int trg_slip_decide(struct trg_core *core);
 int trg_slip_word(struct trg_core *core, int64_t index);
 int trg_lock_word(struct trg_core *core, int64_t index);

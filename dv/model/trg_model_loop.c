@@ -24,8 +24,6 @@ void trg_loop_request_reinit(struct trg_core *core, int64_t seq)
     core->reinit_tag[seq & (TRG_REINIT_RING - 1)] = seq;
 }
 
-#define TRG_LOOP_FRAC 15
-
 static double clamp_fmax(double value, double limit)
 {
     return value > limit ? limit : value < -limit ? -limit : value;

@@ -15,6 +15,39 @@ static int offset_after(const struct trg_core *core, const struct trg_word *word
     return trg_sym_at(core, g)->k_after[p];
 }
 
+/* quarter-turn unwrap and pilot candidates of a blind-mode word, called in
+ * stream order */
+void trg_slip_unwrap(struct trg_core *core, int64_t index)
+{
+    static const int quadrant[4] = {0, 1, 3, 2};
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct trg_cfg *cfg = &word->cfg;
+
+    if (!(word->framed && cfg->est_mode == 2))
+        return;
+    for (int i = 0; i < core->lanes; i++) {
+        struct trg_sym *sym = trg_sym_at(core, index * core->lanes + i);
+        for (int p = 0; p < 2; p++) {
+            int f = sym->fine[p] - 16;
+            if (word->restart && i == 0) {
+                core->unwrap[p] = 0;
+                sym->step[p] = 0;
+            } else {
+                int delta = f - core->prev_fine[p];
+                int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
+                core->unwrap[p] += turn;
+                sym->step[p] = delta + 32 * turn;
+            }
+            core->prev_fine[p] = f;
+            sym->u[p] = core->unwrap[p];
+            if (sym->pilot) {
+                sym->cand[p] = ((sym->qv[p] - quadrant[sym->code[p] & 3] - sym->u[p]) % 4 + 4) % 4;
+                sym->floor_ok[p] = sym->mag[p] >= cfg->floor;
+            }
+        }
+    }
+}
+
 static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g, int next_seen)
 {
     const struct trg_cfg *cfg = &word->cfg;
