@@ -1,6 +1,9 @@
 BUILD ?= build
-LINT_LANES ?= 256 16 4
-ELAB_LANES ?= 256 16 4
+# Verilator and Yosys do not hold the LANES = 256 build with the complete BPS
+# in 24 GB, so they run reduced; slang elaborates the full size as well.
+LINT_LANES ?= 16 4
+SLANG_LANES ?= 256 16 4
+ELAB_LANES ?= 16 4
 RTL_F := rtl/trg_top.f
 RTL_SRC := $(shell cat $(RTL_F))
 export TMPDIR := /tmp
@@ -19,6 +22,9 @@ lint: $(RTL_SRC)
 	@for lanes in $(LINT_LANES); do \
 	  echo "lint LANES=$$lanes"; \
 	  verilator --lint-only -Wall --top-module trg_top -GLANES=$$lanes rtl/lint.vlt -f $(RTL_F) || exit 1; \
+	done
+	@for lanes in $(SLANG_LANES); do \
+	  echo "slang LANES=$$lanes"; \
 	  slang --quiet -f $(RTL_F) --top trg_top -G LANES=$$lanes || exit 1; \
 	done
 
@@ -33,20 +39,17 @@ $(RTL_SRC): ;
 tables:
 	python3 scripts/gen_tables.py rtl/trg_tables_pkg.sv
 
+# the mutant builds share one job server, MUTANT_JOBS wide unless make -j gives one
 mutants:
-	python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
+	+python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --cache $(DV_CACHE_DIR) \
+	  --jobs $(MUTANT_JOBS)
 
 sim: $(BUILD)/l$(SIM_LANES)/Vtb
-	@timeout $(SIM_SECONDS) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS) \
-	  > $(BUILD)/sim_$(TEST).log 2>&1; status=$$?; \
-	if grep -q "^PASS " $(BUILD)/sim_$(TEST).log; then echo "TEST PASSED"; \
-	elif [ $$status -eq 124 ]; then echo "TEST TIMEOUT"; exit 1; \
-	elif grep -q -E "^FAIL |Assertion failed" $(BUILD)/sim_$(TEST).log; then echo "TEST FAILED"; \
-	  grep -m1 -E "^FAIL |Assertion failed" $(BUILD)/sim_$(TEST).log; exit 1; \
-	else echo "TEST CRASHED"; tail -n 5 $(BUILD)/sim_$(TEST).log; exit 1; fi
+	@echo '$(TEST) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS)' | \
+	  python3 scripts/verdict.py $(BUILD)/sim --jobs 1 --seconds $(SIM_SECONDS)
 
 clean:
 	rm -rf $(BUILD)
 
 -include dv/dv.mk
--include syn/syn.mk dv/formal/formal.mk dv/qloss.mk
+-include syn/syn.mk dv/formal/formal.mk dv/qloss.mk dv/coverage.mk

@@ -9,14 +9,38 @@ DV_TB = dv/tb/trg_dpi_pkg.sv dv/tb/trg_tb_if.sv dv/tb/trg_scoreboard.sv \
         dv/tb/trg_tests_modes.sv dv/tb/trg_tests_slip.sv dv/tb/trg_tests_lock.sv \
         $(DV_TB_EXTRA) dv/tb/tb_top.sv
 DV_MODEL_C ?= $(wildcard dv/model/trg_model*.c)
-DV_C = $(abspath $(DV_MODEL_C) dv/model/trg_channel.c $(DV_C_EXTRA))
+DV_C = $(DV_MODEL_C) dv/model/trg_channel.c $(DV_C_EXTRA)
 DV_RTL ?= -f rtl/trg_top.f
 DV_CC ?= gcc
+DV_SECONDS ?= 1200
+VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
+# compiler cache in the build folder, shared by every model and mutant
+DV_CACHE_DIR ?= $(abspath $(BUILD))/ccache
+DV_CCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+DV_CACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
+DV_CACHE_ENV = $(if $(DV_CCACHE),CCACHE_DIR=$(DV_CACHE_DIR) CCACHE_BASEDIR=$(CURDIR) \
+	CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=40G CCACHE_SLOPPINESS=$(DV_CACHE_SLOPPINESS))
+
+# Verilation and the C++ compile are separate steps, so that the compile joins
+# the job server of an enclosing make -j. Without one it runs DV_BUILD_JOBS
+# wide. Files are never grouped, because a group changes with any of its
+# modules and would miss the cache. Constructors and initial code build at -O0.
 DV_BUILD_JOBS ?= 2
-DV_VERILATOR = verilator --binary --timing --assert -j $(DV_BUILD_JOBS) --output-split 20000 \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb_top --timescale 1ns/1ps \
-	-CFLAGS "-O1 -I$(abspath dv/model)" -LDFLAGS -lm
+DV_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_BUILD_JOBS))
+DV_VERILATOR = verilator --cc --exe --main --timing --assert --verilate-jobs $(DV_BUILD_JOBS) \
+	--output-split 20000 --output-groups 0 \
+	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS "-I$(abspath dv/model)" -LDFLAGS -lm
+DV_COMPILE = $(DV_CACHE_ENV) $(MAKE) -s $(DV_MAKE_JOBS) OBJCACHE=$(DV_CCACHE) \
+	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# C models and DPI code, one object per source for every model of the build
+DV_CFLAGS = -O2 -std=gnu11 -Idv/model -I$(VERILATOR_ROOT)/include/vltstd
+dv_objects = $(patsubst %.c,$(BUILD)/c/%.o,$(1))
+
+$(BUILD)/c/%.o: %.c $(wildcard dv/model/*.h include/*.h)
+	@mkdir -p $(@D)
+	$(DV_CACHE_ENV) $(DV_CCACHE) $(DV_CC) $(DV_CFLAGS) -c $< -o $@
 
 # label, test, seed, plusargs
 DV_TESTS = \
@@ -43,38 +67,41 @@ DV_TESTS = \
 -include dv/tests_regs.mk dv/tests_modes.mk dv/tests_perf.mk dv/tests_slip.mk
 DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES) $(DV_TESTS_PERF) $(DV_TESTS_SLIP)
 DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16) $(DV_TESTS_PERF_16) $(DV_TESTS_SLIP_16)
-DV_RUNS = $(addprefix 256:,$(DV_TESTS)) $(addprefix 16:,$(DV_TESTS_16))
+# The main list runs on the model of DV_LANES, LANES = 16 unless set (see the
+# verification chapter for why not 256). Its labels whose word counts are sized
+# for LANES = 256 run only there, and each has a twin sized for LANES = 16.
+DV_LANES ?= 16
+DV_SIZED_256 = $(DV_SIZED_256_PERF) $(DV_SIZED_256_MODES)
+DV_MAIN = $(if $(filter 256,$(DV_LANES)),$(DV_TESTS),$(filter-out $(addsuffix :%,$(DV_SIZED_256)),$(DV_TESTS)))
+DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))
 
 # tests that fail today and are listed in the README as known issues; they run
 # and report, but do not fail the regression
-DV_KNOWN := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null)
+DV_KNOWN = dv/known_failures.txt
 
 .PHONY: build-256 build-16 test rsnr
 
-$(BUILD)/l%/Vtb: $(DV_TB) $(DV_C) dv/model/trg_channel.h dv/model/trg_model.h $(wildcard rtl/*.sv rtl/*.f)
-	@mkdir -p $(@D)/c
-	cd $(@D)/c && $(DV_CC) -O2 -std=gnu11 -c $(DV_C) && ar rcs ../libdvc.a *.o
-	$(DV_VERILATOR) -GLANES=$* --Mdir $(@D) -o Vtb $(DV_RTL) $(DV_TB) $(abspath $(@D))/libdvc.a \
-		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+$(BUILD)/c/libdvc.a: $(call dv_objects,$(DV_C))
+	rm -f $@ && ar rcs $@ $^
+
+$(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f)
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(DV_VERILATOR) --top-module tb_top -GLANES=$* --Mdir $(@D) -o Vtb $(DV_RTL) $(DV_TB) \
+		$(abspath $<) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	+$(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 build-256: $(BUILD)/l256/Vtb
 build-16: $(BUILD)/l16/Vtb
 
-test: $(BUILD)/l256/Vtb $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
-	@mkdir -p $(BUILD)/logs
-	@printf '%s\n' $(DV_RUNS) | xargs -P $(DV_JOBS) -I{} sh -c '\
-		lanes=$$(echo {} | cut -d: -f1); label=$$(echo {} | cut -d: -f2); \
-		test=$$(echo {} | cut -d: -f3); seed=$$(echo {} | cut -d: -f4); \
-		args=$$(echo {} | cut -d: -f5 | tr , " "); log=$(BUILD)/logs/$$label.log; \
-		$(BUILD)/l$$lanes/Vtb +TEST=$$test +SEED=$$seed $$args +WORDS=$(DV_WORDS) > $$log 2>&1; \
-		if grep -q "^PASS " $$log; then echo "pass $$label"; \
-		elif echo " $(DV_KNOWN) " | grep -q " $$label "; then \
-			echo "known $$label: $$(grep -m1 -E "^FAIL|Error|error" $$log)"; \
-		else echo "FAIL $$label: $$(grep -m1 -E "^FAIL|Error|error" $$log)"; fi' \
-		| sort -k2 | tee $(BUILD)/logs/summary
-	@awk '$$1 == "pass" { p++ } $$1 == "FAIL" { f++ } $$1 == "known" { k++ } \
-		END { printf "known issues failing: %d\n%d passed, %d failed\n", k, p, f; exit f > 0 }' \
-		$(BUILD)/logs/summary
+comma := ,
+dv_run = $(word 2,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=$(word 4,$(1)) \
+	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS)
+
+test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
+	@printf '%s\n' $(foreach run,$(DV_RUNS),'$(call dv_run,$(subst :, ,$(subst $(comma), ,$(run))))') | \
+		python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
+		--jobs $(DV_JOBS) --seconds $(DV_SECONDS)
 
 rsnr: $(BUILD)/l256/Vtb
 	@mkdir -p $(BUILD)/l256/logs

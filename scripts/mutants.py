@@ -12,8 +12,6 @@ import re
 import shutil
 import subprocess
 import sys
-import tempfile
-from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -60,7 +58,8 @@ UNIT_FILES = {
     "fo_track": ["rtl/trg_fo_track.sv", "rtl/trg_nco.sv", "rtl/trg_fo_loop.sv",
                  "rtl/trg_fo_lanes.sv"],
     "interp": ["rtl/trg_interp.sv", "rtl/trg_interp_group.sv"],
-    "bps": ["rtl/trg_bps.sv"],
+    "bps": ["rtl/trg_bps.sv", "rtl/trg_bps_lane.sv", "rtl/trg_bps_group.sv",
+            "rtl/trg_bps_window.sv", "rtl/trg_bps_pick.sv"],
     "slip": ["rtl/trg_slip.sv", "rtl/trg_slip_pkg.sv", "rtl/trg_slip_step.sv",
              "rtl/trg_slip_scan.sv", "rtl/trg_slip_carry.sv", "rtl/trg_slip_pilot.sv",
              "rtl/trg_slip_decide.sv", "rtl/trg_slip_quad.sv"],
@@ -145,47 +144,95 @@ def draw(count, test):
             next_id += 1
 
 
-def run_row(row, build):
-    if row["test"] in ("", "none"):
-        return "no test"
-    work = tempfile.mkdtemp(prefix=row["id"] + "_", dir=build)
-    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
-                             check=True).stdout
+def apply(row, archive, work):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
     subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
     target = os.path.join(work, row["file"])
+    if not os.path.isfile(target):
+        return False
     with open(target) as f:
         lines = f.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        shutil.rmtree(work, ignore_errors=True)
-        return "line gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as f:
         f.write("\n".join(lines))
+    return True
+
+
+def sim_target(row, work, cache):
     fields = row["test"].split(":")
     test = fields[0]
     seed = fields[1] if len(fields) > 1 else "1"
     lanes = fields[2] if len(fields) > 2 else "16"
-    cmd = ["make", "-s", "sim", f"TEST={test}", f"SEED={seed}", f"SIM_LANES={lanes}",
-           f"BUILD={work}/build"]
-    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    shutil.rmtree(work, ignore_errors=True)
-    if "TEST FAILED" in log:
-        return "killed"
-    if "TEST PASSED" in log:
+    return (f"\t+-$(MAKE) -C {work} -s sim TEST={test} SEED={seed} SIM_LANES={lanes} "
+            f"BUILD={work}/build DV_CACHE_DIR={cache} > {work}.out 2>&1\n")
+
+
+def verdict(row, work):
+    try:
+        with open(work + ".out") as f:
+            lines = f.read().splitlines()
+    except OSError:
+        return "build error"
+    line = next((l for l in lines if l.startswith(("pass ", "FAIL "))), None)
+    if line is None:
+        return "build error"
+    if line.startswith("pass "):
         return "survived"
-    if "TEST TIMEOUT" in log:
+    detail = line.split(": ", 1)[1] if ": " in line else ""
+    if detail.startswith("time-out"):
         return "timeout"
-    if "TEST CRASHED" in log:
+    if detail.startswith(("crash", "no log", "no verdict")):
         return "crash"
-    return "build error"
+    return "killed"
 
 
-def run(build, jobs):
+def lanes_of(row):
+    fields = row["test"].split(":")
+    return int(fields[2]) if len(fields) > 2 else 16
+
+
+# Every mutant builds and runs under one make, so that all their C++ compiles
+# share one job server and the compiler cache of the regression models.
+def run_rows(rows, build, cache, jobs):
+    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
+                             check=True).stdout
+    verdicts = {}
+    targets = []
+    # largest models first, because they set the length of the run
+    for row in sorted(rows, key=lanes_of, reverse=True):
+        work = os.path.join(build, row["id"])
+        if row["test"] in ("", "none"):
+            verdicts[row["id"]] = "no test"
+        elif not apply(row, archive, work):
+            verdicts[row["id"]] = "line gone"
+            shutil.rmtree(work, ignore_errors=True)
+        else:
+            targets.append((row, work))
+    if targets:
+        makefile = os.path.join(build, "mutants.mk")
+        with open(makefile, "w") as f:
+            f.write("all: " + " ".join(row["id"] for row, _ in targets) + "\n")
+            f.write(".PHONY: all " + " ".join(row["id"] for row, _ in targets) + "\n")
+            for row, work in targets:
+                f.write(f"{row['id']}:\n" + sim_target(row, work, cache))
+        command = ["make", "-s", "-f", makefile]
+        if "jobserver" not in os.environ.get("MAKEFLAGS", ""):
+            command.append(f"-j{jobs}")
+        subprocess.run(command, cwd=build, check=False)
+    for row, work in targets:
+        verdicts[row["id"]] = verdict(row, work)
+        shutil.rmtree(work, ignore_errors=True)
+    return [verdicts[row["id"]] for row in rows]
+
+
+def run(build, cache, jobs, only):
     with open(UNITS) as f:
         units = {l.split()[0] for l in f if l.strip() and not l.startswith("#")}
-    rows = [r for r in read_table() if r["unit"] in units]
+    rows = [r for r in read_table() if r["unit"] in units and (not only or r["id"] in only)]
     if not rows:
         print("no mutant rows for the listed units")
         return 1
@@ -196,8 +243,7 @@ def run(build, jobs):
     rows = [r for r in rows if r not in settled]
     survivors = []
     known = []
-    with ThreadPoolExecutor(max(1, int(jobs))) as pool:
-        verdicts = list(pool.map(lambda r: run_row(r, build), rows))
+    verdicts = run_rows(rows, build, cache, jobs)
     for row, verdict in zip(rows, verdicts):
         if verdict != "killed" and row["status"] == "known":
             verdict += " (known issue)"
@@ -218,12 +264,15 @@ def main():
     p.add_argument("--test", default="smoke")
     p = sub.add_parser("run")
     p.add_argument("--build", default="build/mutants")
+    p.add_argument("--cache", default="build/ccache")
     p.add_argument("--jobs", default="4")
+    p.add_argument("--rows", default="", help="comma-separated ids, all rows if empty")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.count, args.test)
         return 0
-    return run(args.build, args.jobs)
+    return run(os.path.abspath(args.build), os.path.abspath(args.cache), args.jobs,
+               set(filter(None, args.rows.split(","))))
 
 
 if __name__ == "__main__":
