@@ -69,8 +69,6 @@ struct unit {
     int64_t seg_first;
     int64_t model_position;
     int model_framed;
-    int prev_fine[2];
-    int unwrap[2];
 
     /* results */
     int64_t words;
@@ -538,40 +536,6 @@ void trg_unit_drive(void *handle, int *rst_n, int *valid, int *sof, int *framed,
     *floor_value = u->cfg.floor;
 }
 
-/* quarter-turn unwrap and pilot candidates, as the tail of trg_bps_word
- * computes them, from the fine indices and pilot quadrants the bench drove */
-static void slip_unwrap(struct unit *u, int64_t index)
-{
-    struct trg_core *core = u->core;
-    const struct trg_word *word = trg_word_at(core, index);
-    const struct trg_cfg *cfg = &word->cfg;
-    static const int quadrant[4] = {0, 1, 3, 2};
-
-    if (!(word->framed && cfg->est_mode == 2))
-        return;
-    for (int i = 0; i < core->lanes; i++) {
-        struct trg_sym *sym = trg_sym_at(core, index * core->lanes + i);
-        for (int p = 0; p < 2; p++) {
-            int f = sym->fine[p] - 16;
-            if (word->restart && i == 0) {
-                u->unwrap[p] = 0;
-                sym->step[p] = 0;
-            } else {
-                int delta = f - u->prev_fine[p];
-                int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
-                u->unwrap[p] += turn;
-                sym->step[p] = delta + 32 * turn;
-            }
-            u->prev_fine[p] = f;
-            sym->u[p] = u->unwrap[p];
-            if (sym->pilot) {
-                sym->cand[p] = ((sym->qv[p] - quadrant[sym->code[p] & 3] - sym->u[p]) % 4 + 4) % 4;
-                sym->floor_ok[p] = sym->mag[p] >= cfg->floor;
-            }
-        }
-    }
-}
-
 static void model_reset(struct unit *u)
 {
     trg_core_free(u->core);
@@ -647,7 +611,7 @@ static void model_word(struct unit *u, int sof, int framed, int restart, int cut
     if (u->kind == UNIT_BPS) {
         trg_bps_distances(core, index);
     } else {
-        slip_unwrap(u, index);
+        trg_slip_unwrap(core, index);
         core->next_fine = core->next_index;
     }
 }

@@ -38,56 +38,21 @@ module tb_bps;
       .fine    (fine)
   );
 
-  chandle unit;
-  string  test;
-  int     seed;
-  int     words;
-  longint checked;
-  int     failures;
-  word_t  sent[DELAY];
+  word_t sent[DELAY];
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  // stimulus from the seeded generator, applied after each rising edge
-  task automatic drive();
-    int reset_value, valid, sof, framed, restart, cut_after, seq;
-    int fmt, est, spacing, offset, pol_avg, phases16, sliding, window, joint, floor_value;
-    sym_t sym;
-    pilot_t pilot;
-    pval_t pval, pquad;
-    pmag_t pmag;
-    idx_t idx;
-    word_cfg_t cfg;
-    trg_unit_drive(unit, reset_value, valid, sof, framed, restart, cut_after, seq, fmt, est, spacing,
-                   offset, pol_avg, phases16, sliding, window, joint, floor_value, sym, pilot, pval,
-                   pmag, idx, pquad);
-    cfg = CFG_DEFAULT;
-    cfg.fmt = fmt_e'(fmt);
-    cfg.est = est_e'(est);
-    cfg.spacing = spacing_e'(spacing);
-    cfg.offset = 7'(offset);
-    cfg.pol_avg = pol_avg[0];
-    cfg.phases16 = phases16[0];
-    cfg.sliding = sliding[0];
-    cfg.window = window_e'(window);
-    cfg.joint = joint[0];
-    cfg.floor = 12'(floor_value);
-    rst_n <= reset_value[0];
-    coarse.valid <= valid[0];
-    coarse.sof <= sof[0];
-    coarse.framed <= framed[0];
-    coarse.restart <= restart[0];
-    coarse.cut_after <= cut_after[0];
-    coarse.seq <= SEQ_W'(seq);
-    coarse.cfg <= cfg;
-    coarse.sym <= sym[2*LANES*2*CSYM_W-1:0];
-    coarse.pilot <= pilot[LANES-1:0];
-    coarse.pval <= pval[2*NSLOT*2-1:0];
-    coarse.pmag <= pmag[2*NSLOT*MAG_W-1:0];
-  endtask
+  trg_unit_driver #(
+      .LANES (LANES),
+      .KIND  (0),
+      .NAME  ("bps"),
+      .DELAY (DELAY),
+      .COMBOS(1'b1)
+  ) driver (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .word (coarse),
+      .idx  (),
+      .pquad()
+  );
 
   function automatic word_t input_word();
     word_t w;
@@ -119,9 +84,9 @@ module tb_bps;
     else if (word_out.pval !== w.pval) field = "pval";
     else if (word_out.pmag !== w.pmag) field = "pmag";
     if (field != "") begin
-      $display("MISMATCH seed %0d word seq %0d: word_out.%s differs from the word sent", seed, w.seq,
-               field);
-      failures++;
+      $display("MISMATCH seed %0d word seq %0d: word_out.%s differs from the word sent", driver.seed,
+               w.seq, field);
+      driver.failures++;
     end
   endfunction
 
@@ -142,14 +107,14 @@ module tb_bps;
     out_pquad[2*NSLOT*2-1:0] = fine.pquad;
 
     if (sent[DELAY-1].valid && word_out.valid === 1'b1) check_word_out(sent[DELAY-1]);
-    if (word_out.valid === 1'b1) checked++;
-    if (trg_unit_sample(unit, int'(rst_n), int'(w.valid), int'(w.sof), int'(w.framed),
+    if (word_out.valid === 1'b1) driver.checked++;
+    if (trg_unit_sample(driver.unit, int'(rst_n), int'(w.valid), int'(w.sof), int'(w.framed),
                         int'(w.restart), int'(w.cut_after), int'(w.cfg.fmt), int'(w.cfg.est),
                         int'(w.cfg.spacing), int'(w.cfg.offset), int'(w.cfg.pol_avg),
                         int'(w.cfg.phases16), int'(w.cfg.sliding), int'(w.cfg.window),
                         int'(w.cfg.joint), int'(w.cfg.floor), sym, pilot, pval, pmag, '0, pquad,
                         int'(word_out.valid === 1'b1), out_idx, out_pquad, 0, 0, 0, '0) != 0)
-      failures++;
+      driver.failures++;
 
     for (int k = DELAY - 1; k > 0; k--) sent[k] = sent[k-1];
     sent[0] = w;
@@ -157,29 +122,10 @@ module tb_bps;
   endtask
 
   initial begin
-    int result;
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("WORDS=%d", words)) words = 6000;
-    $display("RUN bps %s seed %0d lanes %0d delay %0d", test, seed, LANES, DELAY);
-    unit = trg_unit_new(0, LANES, DELAY, seed, test);
     foreach (sent[k]) sent[k].valid = 1'b0;
-    rst_n = 1'b0;
-    coarse.valid = 1'b0;
-    fork
-      forever begin
-        @(posedge clk);
-        drive();
-      end
-      forever begin
-        @(negedge clk);
-        sample();
-      end
-    join_none
-    while (checked < words && failures == 0) @(posedge clk);
-    result = trg_unit_finish(unit, test == "random" ? 1 : 0);
-    if (failures != 0 || result != 0) $display("FAIL bps %s seed %0d", test, seed);
-    else $display("PASS bps %s seed %0d: %0d words checked", test, seed, checked);
-    $finish;
+    forever begin
+      @(negedge clk);
+      sample();
+    end
   end
 endmodule
