@@ -5,6 +5,7 @@ module tb_top;
   import trg_tests_modes_pkg::*;
   import trg_tests_slip_pkg::*;
   import trg_tests_perf_pkg::*;
+  import trg_tests_figures_pkg::*;
   import trg_tests_lock_pkg::*;
 
   parameter int LANES = 256;
@@ -50,15 +51,16 @@ module tb_top;
   assign bus.out_data  = data_t'(out_data);
   assign bus.out_pilot = pilot_t'(out_pilot);
 
+  trg_mode_test test;
+
   initial begin
     bus.clk = 1'b0;
     forever #1 bus.clk = ~bus.clk;
   end
 
   initial begin
-    trg_mode_test test;
     trg_slip_test slip_test;
-    trg_perf_test perf_test;
+    trg_figure_test perf_test;
     trg_lock_test lock_test;
     string   name;
     int      seed;
@@ -87,4 +89,7 @@ module tb_top;
     test.run();
     $finish;
   end
+
+  // also after a failure, so that a failing test still shows what it reached
+  final if (test != null) test.monitor.report();
 endmodule
