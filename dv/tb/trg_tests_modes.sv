@@ -123,6 +123,16 @@ package trg_tests_modes_pkg;
       return offset % spacing;
     endfunction
 
+    // positions count from stream word 0, a superframe start, and every
+    // superframe of these tests is a whole number of pilot spacings
+    function longint pilot_from(longint symbol);
+      return symbol + ((offset % spacing - symbol) % spacing + spacing) % spacing;
+    endfunction
+
+    function longint word_of(longint symbol);
+      return symbol / lanes;
+    endfunction
+
     task wait_sent(longint word);
       while (stream.words <= word) @(negedge vif.clk);
     endtask
@@ -244,6 +254,67 @@ package trg_tests_modes_pkg;
       drain();
     endtask
 
+    // every combination of format, span, phases, averaging, window and joint
+    // committed in a seeded order under traffic, one or two superframes each
+    task test_bps_walk();
+      real snr[3] = '{13.0, 19.0, 25.0};
+      int order[144];
+      int gap_percent = 0;
+      int pick;
+      int choice;
+      bit [31:0] status;
+      longint limit;
+      // a set written just after a superframe start is taken at the next
+      // one without holding it back for the jump tables
+      sf_words = 36;
+      void'($value$plusargs("GAPS=%d", gap_percent));
+      trg_channel_set_phase(channel, 1e6, 20e6, 0.1 * trg_rng_below(setup, 63));
+      trg_channel_set_noise(channel, 19.0);
+      start_modes();
+      if (gap_percent > 0) begin
+        stream.gap_kind = GAP_RANDOM;
+        stream.gap_percent = gap_percent;
+      end
+      run_words(sf_words + 3);
+
+      foreach (order[k]) order[k] = k;
+      for (int k = 143; k > 0; k--) begin
+        pick = trg_rng_below(setup, k + 1);
+        choice = order[k];
+        order[k] = order[pick];
+        order[pick] = choice;
+      end
+
+      foreach (order[k]) begin
+        choice   = order[k];
+        format   = choice % 3;
+        est_mode = choice / 3 % 2 ? EST_BLIND : EST_BPS;
+        phases   = choice / 6 % 2 ? 16 : 8;
+        sliding  = choice / 12 % 2 != 0;
+        window   = 16 << (choice / 24 % 3);
+        joint    = choice / 72 != 0;
+        spacing  = trg_rng_below(rng, 4) == 0 ? 64 : 32;
+        offset   = trg_rng_below(rng, spacing);
+        pol_avg  = trg_rng_below(rng, 2) != 0;
+        trg_channel_set_noise(channel, snr[format] + trg_rng_below(rng, 4));
+        reg_write(REG_BPS, bps_register());
+        commit_set(1'b0);
+
+        limit = stream.words + 2 * sf_words;
+        do begin
+          reg_read(REG_STATUS, status);
+          if (stream.words > limit) fail($sformatf("commit of combination %0d not taken", choice));
+        end while (status[1]);
+        run_words((stream.words / sf_words + trg_rng_below(rng, 2)) * sf_words + 1 - stream.words);
+      end
+      stream.gap_kind = GAP_NONE;
+      run_words(sf_words);
+      drain();
+      notes.push_back($sformatf("144 combinations, superframes of %0d words, %0d%% gaps, %0d words out",
+                                sf_words, gap_percent, out_words));
+      if (out_words < 144 * sf_words) fail($sformatf("only %0d words out", out_words));
+    endtask
+
     // slip correction
 
     // phase noise strong enough for the unwrap to slip; every slip must be
@@ -278,11 +349,11 @@ package trg_tests_modes_pkg;
     // a phase step of a quarter turn and a visible eighth between two
     // pilots, a pure quarter turn, and the eighth taken back
     task test_slip_step();
-      longint word;
-      int lane;
       bit [31:0] earlier[6];
       bit [31:0] later[6];
       longint expected;
+      longint step;
+      longint flagged;
       real steps[3] = '{PI / 2 + PI / 8, -PI / 2, -PI / 8 - PI};
       est_mode = EST_BLIND;
       format = FORMAT_16QAM;
@@ -290,28 +361,28 @@ package trg_tests_modes_pkg;
       trg_channel_set_noise(channel, 24.0);
       notes.push_back(mode_text());
       start_modes();
-      await_lock(400, "before the steps");
+      await_lock(400 * 256 / lanes, "before the steps");
       trg_channel_set_point(channel, 1, 0);
       foreach (steps[k]) begin
         quiet_register_port();
         read_counters(earlier);
-        word = stream.words + 4;
-        lane = first_pilot_lane() + spacing / 2 - 5 + 7 * k;
-        trg_channel_set_step(channel, symbol_of(word, lane), steps[k]);
-        run_words(word - stream.words + 8);
+        step = pilot_from(symbol_of(stream.words + 4, 0)) + spacing / 2 - 5 + 7 * k;
+        flagged = word_of(pilot_from(step));
+        trg_channel_set_step(channel, step, steps[k]);
+        run_words(word_of(pilot_from(step) + spacing) - stream.words + 8);
         clocks(latency + 8);
         read_counters(later);
         reading = 1'b1;
-        notes.push_back($sformatf("step %0.3f rad at word %0d lane %0d: slips %0d %0d, corrected %0d %0d",
-                                  steps[k], word, lane, later[0] - earlier[0], later[1] - earlier[1],
+        notes.push_back($sformatf("step %0.3f rad at symbol %0d, pilot in word %0d: slips %0d %0d, corrected %0d %0d",
+                                  steps[k], step, flagged, later[0] - earlier[0], later[1] - earlier[1],
                                   later[2] - earlier[2], later[3] - earlier[3]));
         // every symbol from the step up to its pilot is corrected; the
         // averaging window moves the decision by a few symbols
-        expected = spacing - (lane - first_pilot_lane()) % spacing + 1;
+        expected = pilot_from(step) - step + 1;
         for (int p = 0; p < 2; p++) begin
-          if (slips_between(p, word, word) != 1)
-            fail($sformatf("pol %0d: %0d slip flags on word %0d of the step", p,
-                           slips_between(p, word, word), word));
+          if (slips_between(p, flagged, flagged) != 1)
+            fail($sformatf("pol %0d: %0d slip flags on word %0d, the pilot after the step", p,
+                           slips_between(p, flagged, flagged), flagged));
           if (later[p] - earlier[p] != 1)
             fail($sformatf("pol %0d: %0d slips counted for one step", p, later[p] - earlier[p]));
           if (k != 1 && (int'(later[2+p] - earlier[2+p]) > expected + smear() ||
@@ -335,6 +406,7 @@ package trg_tests_modes_pkg;
     // noise and no offset: corrected at the first confirmed pilot
     task test_slip_start();
       int turns = 1;
+      longint first;
       est_mode = EST_BLIND;
       modes_from_plusargs();
       void'($value$plusargs("TURNS=%d", turns));
@@ -345,8 +417,9 @@ package trg_tests_modes_pkg;
       drain();
       note_channel(0, "stream");
       if (turns % 4 != 0) begin
-        if (slips_between(0, 0, 0) != 1 || slips_between(1, 0, 0) != 1)
-          fail("the first word does not carry the slip flags of the first pilot");
+        first = word_of(pilot_from(0));
+        if (slips_between(0, first, first) != 1 || slips_between(1, first, first) != 1)
+          fail($sformatf("word %0d does not carry the slip flags of the first pilot", first));
         if (slip_words[0].size() != 1 || slip_words[1].size() != 1)
           fail($sformatf("%0d and %0d slip flags, one each expected", slip_words[0].size(),
                          slip_words[1].size()));
@@ -357,36 +430,38 @@ package trg_tests_modes_pkg;
       check_ber_zero();
     endtask
 
-    // S = 128, offset 0: a step at lane 10 of a word followed by one idle
-    // clock, so the confirming pilot at lane 0 of the next word is not
-    // visible and the pilot at lane 128 decides alone
+    // S = 128, offset 0: a step 10 symbols after a pilot, and one idle
+    // clock after the word of the next pilot, so the pilot after that is not
+    // visible and the next pilot decides alone
     task test_slip_gap();
       longint word;
+      longint step;
       bit [31:0] earlier[6];
       bit [31:0] later[6];
-      real step = PI / 2 + PI / 8;
+      real step_size = PI / 2 + PI / 8;
       est_mode = EST_BLIND;
       spacing = 128;
       offset = 0;
       modes_from_plusargs();
-      if ($test$plusargs("QUARTER")) step = PI / 2;
+      if ($test$plusargs("QUARTER")) step_size = PI / 2;
       trg_channel_set_noise(channel, 24.0);
-      notes.push_back($sformatf("%s, step %0.3f rad", mode_text(), step));
+      notes.push_back($sformatf("%s, step %0.3f rad", mode_text(), step_size));
       start_modes();
-      await_lock(400, "before the step");
+      await_lock(400 * 256 / lanes, "before the step");
       trg_channel_set_point(channel, 1, 0);
       quiet_register_port();
       read_counters(earlier);
-      word = stream.words + 4;
-      trg_channel_set_step(channel, symbol_of(word, 10), step);
+      step = pilot_from(symbol_of(stream.words + 4, 0)) + 10;
+      word = word_of(pilot_from(step));
+      trg_channel_set_step(channel, step, step_size);
       wait_sent(word);
       stream.gap_left = 1;
-      run_words(8);
+      run_words(8 + 2 * spacing / lanes);
       clocks(latency + 8);
       read_counters(later);
       reading = 1'b1;
       run_words(2 * sf_words);
-      notes.push_back($sformatf("step at word %0d lane 10: slips %0d %0d, corrected %0d %0d", word,
+      notes.push_back($sformatf("step at symbol %0d, pilot in word %0d: slips %0d %0d, corrected %0d %0d", step, word,
                                 later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
                                 later[3] - earlier[3]));
       for (int p = 0; p < 2; p++) begin
@@ -395,7 +470,7 @@ package trg_tests_modes_pkg;
           fail($sformatf("pol %0d: slip flag on the word after the gap", p));
         if (later[p] - earlier[p] != 1) fail($sformatf("pol %0d: %0d slips counted", p, later[p] - earlier[p]));
         // a visible step is located exactly, a pure quarter turn anywhere in the segment
-        if (step != PI / 2 && (int'(later[2+p] - earlier[2+p]) > 119 + smear() ||
+        if (step_size != PI / 2 && (int'(later[2+p] - earlier[2+p]) > 119 + smear() ||
                                int'(later[2+p] - earlier[2+p]) < 119 - smear()))
           fail($sformatf("pol %0d: %0d symbols corrected, 119 lie between the step and its pilot", p,
                          later[2+p] - earlier[2+p]));
@@ -416,6 +491,8 @@ package trg_tests_modes_pkg;
       bit strict;
       longint turned_words[$];
       longint word;
+      longint pilot;
+      int per_word;
       longint flagged;
       longint others;
       real rate;
@@ -428,6 +505,7 @@ package trg_tests_modes_pkg;
       modes_from_plusargs();
       void'($value$plusargs("SNR=%f", snr));
       strict = $test$plusargs("STRICT");
+      per_word = lanes > spacing ? lanes / spacing : 1;
       trg_channel_set_noise(channel, snr);
       trg_channel_set_point(channel, 0, 48);
       notes.push_back($sformatf("%s, %0.1f dB", mode_text(), snr));
@@ -435,12 +513,11 @@ package trg_tests_modes_pkg;
       run_words(48);
       while (stream.words < scale) begin
         word = stream.words + 4;
-        trg_channel_set_step(channel, symbol_of(word, first_pilot_lane() + spacing * (word % (lanes / spacing))),
-                             PI / 2);
-        trg_channel_set_step(channel, symbol_of(word, first_pilot_lane() + spacing * (word % (lanes / spacing))) + 1,
-                             -PI / 2);
-        turned_words.push_back(word);
-        run_words(7 + trg_rng_below(rng, 5));
+        pilot = pilot_from(symbol_of(word, 0)) + spacing * (word % per_word);
+        trg_channel_set_step(channel, pilot, PI / 2);
+        trg_channel_set_step(channel, pilot + 1, -PI / 2);
+        turned_words.push_back(word_of(pilot));
+        run_words(word_of(pilot) - word + 7 + trg_rng_below(rng, 5));
       end
       quiet_register_port();
       read_counters(counters);
@@ -459,7 +536,7 @@ package trg_tests_modes_pkg;
           others = slip_words[p].size() - flagged;
           rate = real'(others) / real'(out_words - turned_words.size());
           pair = (trg_channel_bad_pilots(channel, 0) - 2.0 * turned_words.size()) /
-                 (2.0 * (out_words - 48) * (lanes / spacing));
+                 (2.0 * (out_words - 48) * lanes / spacing);
           expected = (rate + pair) * turned_words.size();
           allowed = expected + 3.0 * $sqrt(expected) + 1.0;
           notes.push_back($sformatf("pol %0d: %0d of %0d words with a turned pilot flagged, %0.2f expected by chance",
@@ -549,7 +626,7 @@ package trg_tests_modes_pkg;
       notes.push_back(mode_text());
       start_modes();
       track(0.0, scale / 2, dead_zone(), "before the stretch", acquired);
-      await_lock(400, "before the stretch");
+      await_lock(400 * 256 / lanes, "before the stretch");
       trg_channel_set_signal(channel, 0.0);
       trg_channel_set_point(channel, 1, 1 << 30);
       track(0.0, 2 * scale, FMAX, "noise only", acquired);
@@ -616,6 +693,7 @@ package trg_tests_modes_pkg;
         "bps_mode":     test_bps_mode();
         "bps_gaps":     test_bps_gaps();
         "bps_commit":   test_bps_commit();
+        "bps_walk":     test_bps_walk();
         "slip_noise":   test_slip_noise();
         "slip_step":    test_slip_step();
         "slip_start":   test_slip_start();

@@ -136,7 +136,7 @@ package trg_tests_slip_pkg;
       trg_channel_set_noise(channel, 24.0);
       notes.push_back(mode_text());
       start_slip();
-      await_lock(400, "before the steps");
+      await_lock(400 * 256 / lanes, "before the steps");
       for (int k = 0; k < 6; k++) begin
         quiet_register_port();
         read_counters(earlier);
