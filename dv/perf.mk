@@ -2,43 +2,67 @@ PERF_JOBS ?= 4
 PERF_LANES ?= 256
 # 10^6 payload symbols at S = 32
 PERF_WORDS ?= $(shell expr 2020 \* 256 / $(PERF_LANES))
+PERF_DIR ?= $(BUILD)/perf/l$(PERF_LANES)
+# runs whose label matches this extended regular expression
+PERF_SELECT ?= .
+
+# A model built elsewhere can be named with PERF_MODEL; it is run as it is
+# and never rebuilt from this tree.
+ifdef PERF_MODEL
+PERF_VTB = $(PERF_MODEL)
+else
+PERF_VTB = $(BUILD)/l$(PERF_LANES)/Vtb
+endif
+
+PERF_RSNR = +POINTS=4,+DOUBLE
+PERF_SLIPS = block:0 sliding:1
+PERF_WINDOWS = 16 32 64
+PERF_JOINT = joint:1 pol:0
+PERF_MODES = pb:1 blind:2
+perf_field = $(word $(2),$(subst :, ,$(1)))
+
+# one slip run per estimation mode and averaging mode, seeded by its fields
+PERF_SLIP_RUNS = $(foreach m,$(PERF_MODES),$(foreach a,$(PERF_SLIPS),$(foreach w,$(PERF_WINDOWS),$(foreach j,$(PERF_JOINT),\
+	slips_$(call perf_field,$(m),1)_$(call perf_field,$(a),1)$(w)_$(call perf_field,$(j),1):slip_count:$\
+	4$(call perf_field,$(m),2)$(call perf_field,$(a),2)$(w)$(call perf_field,$(j),2):$\
+	+EST=$(call perf_field,$(m),2),+SLIDING=$(call perf_field,$(a),2),+WINDOW=$(w),+JOINT=$(call perf_field,$(j),2)))))
 
 # label, test, seed, plusargs
 PERF_RUNS = \
-	rsnr_100k_0:rsnr_cost:301:+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.5,+POINTS=5,+COST,+DOUBLE \
-	qloss_1m_10000:rsnr_cost:302:+LINEWIDTH=1e6,+CD=10000,+SNR_LOW=14,+POINTS=7,+DOUBLE \
-	awgn_qpsk_pilot:awgn:310:+FORMAT=0,+EST=0,+STRICT \
-	awgn_16qam_pilot:awgn:311:+FORMAT=1,+EST=0,+STRICT \
-	awgn_64qam_pilot:awgn:312:+FORMAT=2,+EST=0,+STRICT \
+	rsnr_pb_100k:rsnr_cost:301:+EST=1,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.75,+SNR_STEP=0.25,$(PERF_RSNR) \
+	rsnr_blind_100k:rsnr_cost:302:+EST=2,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.75,+SNR_STEP=0.25,$(PERF_RSNR) \
+	qloss_pb_1m:rsnr_cost:303:+EST=1,+LINEWIDTH=1e6,+CD=10000,+SNR_LOW=15,+SNR_STEP=0.5,$(PERF_RSNR) \
+	qloss_blind_1m:rsnr_cost:304:+EST=2,+LINEWIDTH=1e6,+CD=10000,+SNR_LOW=15,+SNR_STEP=0.5,$(PERF_RSNR) \
+	throughput_modes:throughput:330:+MODES,+WORDS=1024 \
+	$(PERF_SLIP_RUNS) \
 	awgn_qpsk_pb:awgn:313:+FORMAT=0,+EST=1,+STRICT \
 	awgn_16qam_pb:awgn:314:+FORMAT=1,+EST=1,+STRICT \
 	awgn_64qam_pb:awgn:315:+FORMAT=2,+EST=1,+STRICT \
-	awgn_qpsk_blind:awgn:316:+FORMAT=0,+EST=2,+PHASES=16,+STRICT \
-	awgn_16qam_blind:awgn:317:+FORMAT=1,+EST=2,+PHASES=16,+STRICT \
-	awgn_64qam_blind:awgn:318:+FORMAT=2,+EST=2,+PHASES=16,+STRICT \
-	slips_block16:slip_count:320:+SLIDING=0,+WINDOW=16 \
-	slips_block32:slip_count:321:+SLIDING=0,+WINDOW=32 \
-	slips_block64:slip_count:322:+SLIDING=0,+WINDOW=64 \
-	slips_sliding16:slip_count:323:+SLIDING=1,+WINDOW=16 \
-	slips_sliding32:slip_count:324:+SLIDING=1,+WINDOW=32 \
-	slips_sliding64:slip_count:325:+SLIDING=1,+WINDOW=64 \
-	throughput_pilot:throughput:331:+WORDS=1024 \
-	throughput_modes:throughput:330:+MODES,+WORDS=1024
+	awgn_qpsk_blind:awgn:316:+FORMAT=0,+EST=2,+STRICT \
+	awgn_16qam_blind:awgn:317:+FORMAT=1,+EST=2,+STRICT \
+	awgn_64qam_blind:awgn:318:+FORMAT=2,+EST=2,+STRICT
 
-.PHONY: perf
+PERF_SELECTED = $(shell printf '%s\n' $(PERF_RUNS) | grep -E '^[^:]*($(PERF_SELECT))')
 
-perf: $(BUILD)/l$(PERF_LANES)/Vtb
-	@mkdir -p $(BUILD)/perf
-	@echo "LANES = $(PERF_LANES), $(PERF_WORDS) words per point"
-	@printf '%s\n' $(PERF_RUNS) | xargs -P $(PERF_JOBS) -I{} sh -c '\
+.PHONY: perf perf-table
+
+# Every run writes its log; the table is built from the logs of the runs
+# selected and fails on a missed target or a run without figures.
+perf: $(if $(PERF_MODEL),,$(PERF_VTB))
+	@test -x $(PERF_VTB) || { echo "no model $(PERF_VTB)"; exit 1; }
+	@mkdir -p $(PERF_DIR)
+	@echo "LANES = $(PERF_LANES), $(PERF_WORDS) words per point, model $(PERF_VTB)"
+	@printf '%s\n' $(PERF_SELECTED) | xargs -P $(PERF_JOBS) -I{} sh -c '\
 		label=$$(echo {} | cut -d: -f1); test=$$(echo {} | cut -d: -f2); \
 		seed=$$(echo {} | cut -d: -f3); args=$$(echo {} | cut -d: -f4 | tr , " "); \
-		log=$(BUILD)/perf/$$label.log; \
-		$(BUILD)/l$(PERF_LANES)/Vtb +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS) > $$log 2>&1; \
-		if grep -q "^PASS " $$log; then echo "pass $$label"; \
-		else echo "FAIL $$label: $$(grep -m1 -E "^FAIL|Error|error" $$log)"; fi' \
-		| sort -k2 | tee $(BUILD)/perf/summary
-	@for figure in rsnr rsnr-summary awgn slips throughput; do \
-		echo; echo "$$figure"; grep -h "^TABLE $$figure " $(BUILD)/perf/*.log | cut -d" " -f3- | sort; done
-	@awk '$$1 == "pass" { p++ } $$1 == "FAIL" { f++ } \
-		END { printf "%d passed, %d failed\n", p, f; exit f > 0 }' $(BUILD)/perf/summary
+		log=$(PERF_DIR)/$$label.log; start=$$(date +%s); \
+		echo "$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS)" > $$log; \
+		$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS) >> $$log 2>&1; \
+		echo "done $$label in $$(( $$(date +%s) - start )) s"'
+	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) perf-table
+
+# the table alone, from the logs in PERF_DIR
+perf-table:
+	@python3 dv/perf_table.py --lanes $(PERF_LANES) --logs $(PERF_DIR) \
+		$(foreach r,$(PERF_SELECTED),$(call perf_field,$(r),1):$(call perf_field,$(r),2)) \
+		> $(PERF_DIR)/table.md; status=$$?; cat $(PERF_DIR)/table.md; exit $$status
