@@ -51,31 +51,41 @@ therefore wrapped by ``trg_<unit>_flat`` in ``syn/wrap/``, which has one flat
 input bus and one flat output bus, both registered, and connects them to the
 unit's interfaces field by field. Every path into and out of the unit then
 starts or ends at a register, so the unit's timing is complete without
-input and output delays. The widths of the buses come from ``trg_flat_pkg``.
-Before each run ``make synth`` elaborates the wrapper with slang and stops
-when a bus width does not match its fields.
+input and output delays, at any lane count. The widths of the buses come
+from ``trg_flat_pkg``. Before each run ``make synth`` elaborates the wrapper
+with slang and stops when a bus width does not match its fields.
 
 Cell counts and areas below count the cells inside the unit only. The
-wrapper registers are excluded.
+wrapper registers are excluded. Cells per lane are the unit cells divided by
+the lane count, and a lane carries one symbol of each polarization.
 
 Synthesis and timing
 --------------------
 
 ``make synth`` runs the flow's synthesis step for each unit and then a
 static timing analysis of the synthesized netlist at the slow corner, before
-placement. Units run at LANES = 256, except ``trg_bps``, which runs at
-LANES = 16 because its full size does not fit one run. ``trg_csr`` has no
-lane count.
+placement. By default the units run at LANES = 256, except ``trg_bps``,
+which runs at LANES = 16. ``trg_csr`` has no lane count. A reduced lane count
+times the same register-to-register stages as the full-size unit, but logic
+that spans the whole word (prefix scans, carries across 16-lane groups,
+selection among estimate intervals) is shallower than at LANES = 256.
 
 At full size the flow's default ABC script takes hours per unit, because
 every kept module is mapped with several rounds of delay optimization.
 ``make synth`` therefore maps with the flow's area script
 (``ABC_AREA = 1``) and keeps only modules above 2,000 gate equivalents
-(``SYNTH_MINIMUM_KEEP_SIZE``), so that small modules such as the sine tables
-are mapped inside their group. Both are set in ``SYN_FLOW_ARGS`` and can be
-cleared for a run with the flow's defaults. Cell counts and slack differ
-between the two scripts in both directions. For ``trg_csr`` the default
-script gave 584.7 ps of slack and the area script 964.6 ps.
+(``SYNTH_MINIMUM_KEEP_SIZE``). Smaller modules are mapped inside their
+parent. Both are set in ``SYN_FLOW_ARGS`` and can be cleared for a run with
+the flow's defaults. Cell counts and slack differ between the two scripts in
+both directions.
+
+The keep size must stay below the size of one ``trg_sincos``, so that each
+sine table is kept and mapped by an ABC run of its own. With a keep size of
+20,000 the tables of a ``trg_interp`` group are mapped inside the group
+instead. At LANES = 4 (eight tables) this raises the peak memory of the
+synthesis step from 0.56 GB to 0.94 GB, and at LANES = 16 (32 tables) such a
+run did not finish within 3.5 GB. With 2,000 the LANES = 16 run peaks at
+2.2 GB, in the ABC run of the group without its tables.
 
 The results go to ``$(BUILD)/syn``:
 
@@ -86,7 +96,9 @@ The results go to ``$(BUILD)/syn``:
    * - File
      - Content
    * - ``summary.txt``
-     - Cells, area, worst setup slack and total negative slack per unit
+     - Cells, cells per lane, area, worst setup slack and total negative
+       slack per unit, then the start and end registers of each unit's
+       worst path
    * - ``<unit>/paths.rpt``
      - The ten worst setup paths of the unit, in full
    * - ``<unit>/endpoints.rpt``
@@ -128,96 +140,135 @@ hour and a unit past about 60,000 cells does not fit the layout machine.
 Results
 -------
 
-The figures below were measured on the design with the pilot-only BPS unit.
-The first trg_slip row is its earlier form, the second its current form,
-with the scans registered ahead of the slip decision.
-Slack is the worst setup slack at the slow corner before placement. Total
-negative slack was zero in every run but that of ``trg_slip``, where it was
--4,850 ps. Rows at LANES = 16 were run with ``SYN_LANES=16`` because the
-full-size runs did not finish, and all rows were run with a keep size of
-20,000 gate equivalents except those marked.
+Each row is one run of the command given, from a clean build folder, with
+the default ``SYN_FLOW_ARGS``. Slack is the worst setup
+slack at the slow corner before placement. Total negative slack was zero in
+every run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 8 12 12 12 38
+   :widths: 15 7 10 9 10 9 40
 
    * - Unit
      - Lanes
      - Cells
+     - Cells per lane
      - Area (um2)
      - Slack (ps)
      - Measured by
-   * - trg_fo_track
-     - 256
-     - 134,220
-     - 17,704
-     - 794.2
-     - ``make synth``
-   * - trg_csr
-     - ``-``
-     - 8,265
-     - 1,148
-     - 964.6
-     - ``make synth``
-   * - trg_comp
-     - 16
-     - 211,920
-     - 29,217
-     - 486.1
-     - ``make synth SYN_LANES=16``
    * - trg_ingress
      - 16
-     - 27,178
-     - 5,138
-     - 525.7
+     - 28,914
+     - 1,807
+     - 5,419
+     - 567.0
      - ``make synth SYN_LANES=16``
    * - trg_pilot_est
      - 16
      - 26,757
+     - 1,672
      - 3,369
      - 696.7
-     - ``make synth SYN_LANES=16``, keep size 2,000
-   * - trg_slip
+     - ``make synth SYN_LANES=16``
+   * - trg_fo_track
+     - 64
+     - 50,083
+     - 783
+     - 6,593
+     - 840.0
+     - ``make synth SYN_UNITS=trg_fo_track SYN_LANES=64``
+   * - trg_fo_track
      - 16
-     - 23,342
-     - 3,201
-     - -134.8
-     - ``make synth SYN_LANES=16``, keep size 2,000 (earlier form)
+     - 19,880
+     - 1,242
+     - 2,656
+     - 812.6
+     - ``make synth SYN_LANES=16``
+   * - trg_interp
+     - 16
+     - 193,905
+     - 12,119
+     - 25,928
+     - 478.9
+     - ``make synth SYN_UNITS=trg_interp SYN_LANES=16``
    * - trg_slip
      - 16
      - 22,051
+     - 1,378
      - 3,129
      - 330.3
-     - ``make synth SYN_UNITS=trg_slip SYN_LANES=16``
+     - ``make synth SYN_LANES=16``
+   * - trg_comp
+     - 16
+     - 211,920
+     - 13,245
+     - 29,217
+     - 486.1
+     - ``make synth SYN_LANES=16``, earlier run
+   * - trg_csr
+     - ``-``
+     - 8,796
+     - ``-``
+     - 1,188
+     - 824.9
+     - ``make synth SYN_UNITS=trg_csr``
 
-The worst path of each unit ends at a register inside the unit:
+The worst path of each unit runs between these registers. A start named
+``in_q`` is the input register of the wrapper.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 15 30 40 15
 
    * - Unit
-     - Worst path
-   * - trg_fo_track
-     - Loop integrator to the increment ring of the NCO (904 ps)
-   * - trg_csr
-     - Wrapper input to the pilot count of the lock window (719 ps)
-   * - trg_comp
-     - Pilot power accumulation in ``trg_comp_power`` (1,212 ps)
+     - Start
+     - End
+     - Arrival (ps)
    * - trg_ingress
-     - Pilot slot NCO phase through the sine table (1,159 ps)
+     - ``pos_s1`` (``trg_ingress``)
+     - ``pilots.sin_theta`` (``trg_ingress``), through the sine table
+     - 1,120
    * - trg_pilot_est
-     - First CORDIC stage (991 ps)
+     - ``vec_q`` (``trg_pilot_est``)
+     - ``x_stage[0]``, the first stage of ``trg_cordic``
+     - 991
+   * - trg_fo_track
+     - ``integrator`` (``trg_fo_loop``) at LANES = 64, ``in_q`` at
+       LANES = 16
+     - ``integrator`` at LANES = 64, ``pending`` (``trg_fo_loop``) at
+       LANES = 16
+     - 857, 874
+   * - trg_interp
+     - ``target`` (``trg_interp``)
+     - ``group_diff`` (``trg_interp_group``), through the estimate position
+       match and the interval selection
+     - 1,219
    * - trg_slip
-     - Earlier form: unwrapped step through the step scan of a 16-lane group
-       into the slip decision (1,820 ps), which failed. The current form
-       registers the scans first and meets timing.
+     - ``in_q``
+     - ``peak`` (``trg_slip_step``), the step scan of a 16-lane group
+     - 1,357
+   * - trg_comp
+     - ``in_q``
+     - ``out_q`` (``trg_comp_power``), the pilot power accumulation
+     - 1,212
+   * - trg_csr
+     - ``close_shift`` (``trg_csr_lock``)
+     - ``live`` (``trg_csr``), the counters
+     - 873
 
-In ``trg_comp`` the two 16-lane groups hold 101,000 cells each, about
-6,300 cells per lane. The four 10 x 11 bit products of the fine derotation
-and their sums make up most of it, and 680 flip-flops per lane are the
-quadrant hold, which at LANES = 16 is 17 stages deep and at LANES = 256 two
-stages.
+In trg_interp the 16-lane group holds 140,401 cells of its own, and each of
+its 32 sine tables 993 cells. The estimate position match in ``trg_interp``
+compares every estimate slot of every look-ahead word with every interval
+end, so its worst path grows with the lane count and has not been timed at
+LANES = 256.
+
+The trg_comp row comes from an earlier run of the same command. The
+trg_comp modules and the widths of its wrapper buses have not changed since.
+In trg_comp the two 16-lane groups hold 101,000 cells each, about 6,300
+cells per lane and polarization. The four 10 x 11 bit products of the fine
+derotation and their sums make up most of it, and 680 flip-flops per lane
+are the quadrant hold, which at LANES = 16 is 17 stages deep and at
+LANES = 256 two stages.
 
 ``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
 reached the final stage with no router DRC violations. The cell counts
@@ -259,14 +310,16 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for trg_ingress, trg_pilot_est,
-  trg_interp, trg_slip and trg_comp. Each needs several gigabytes and more
-  than an hour on the layout machine.
-- ``make synth`` for trg_interp at any lane count. At LANES = 16 the
-  mapping of one 16-lane group with its 32 sine tables needs more than
-  3.5 GB.
-- ``make synth`` for trg_bps, because its redesign to the area budget of
-  the specification had not landed.
+- ``make synth`` at LANES = 256 for every unit. trg_fo_track was run at
+  LANES = 64 and every other unit at LANES = 16, because the larger runs
+  need more machine time than was available. Paths that span the word
+  (the estimate position match of trg_interp, the unwrapping scan of
+  trg_pilot_est, and the cross-group carry and offset broadcast of
+  trg_slip) are therefore timed only at their LANES = 16 depth, or
+  LANES = 64 for trg_fo_track.
+- ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
+  the coarse optimization of Yosys after 35 minutes, and at no more than
+  0.6 GB, when the run was stopped.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
 - ``make pnr`` for any unit but trg_csr, and the gate-level simulation of a

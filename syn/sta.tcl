@@ -26,10 +26,30 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
+# worst path by its register cells
+proc cell_of { pin } {
+  set name [get_full_name $pin]
+  if { [string first / $name] >= 0 } {
+    set name [file dirname $name]
+  }
+  regsub {\$_[A-Z0-9_]*_$} $name {} name
+  return $name
+}
+
+# read the names at once, a later timing query frees the path
+set worst_start -
+set worst_end -
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack -corner WC] {
+  set worst_start [cell_of [get_property $path_end startpoint]]
+  set worst_end [cell_of [get_property $path_end endpoint]]
+}
+
 set summary [open $report_dir/sta.txt w]
 puts $summary "cells $all_cells"
 puts $summary "unit_cells $unit_cells"
 puts $summary [format "unit_area %.1f" $unit_area]
 puts $summary [format "worst_slack %.1f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
 puts $summary [format "tns %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
+puts $summary "worst_start $worst_start"
+puts $summary "worst_end $worst_end"
 close $summary

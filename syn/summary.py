@@ -32,14 +32,20 @@ def lanes_of(work_dir):
 def synth_table(syn_dir, units):
     failed = []
     rows = []
+    paths = []
     for unit in units:
         unit_dir = os.path.join(syn_dir, unit)
+        lanes = lanes_of(unit_dir)
         fields = {}
+        names = {}
         try:
             with open(os.path.join(unit_dir, "sta.txt")) as report:
                 for line in report:
                     key, value = line.split()
-                    fields[key] = number(value)
+                    if key.startswith("worst_") and key != "worst_slack":
+                        names[key] = value
+                    else:
+                        fields[key] = number(value)
             for key in ("unit_cells", "unit_area", "worst_slack", "tns"):
                 if key not in fields:
                     raise ValueError(key)
@@ -47,15 +53,23 @@ def synth_table(syn_dir, units):
                 raise ValueError("no cells")
         except (OSError, ValueError) as error:
             failed.append(unit)
-            rows.append((unit, lanes_of(unit_dir), "FAIL", "", "", "", str(error)))
+            rows.append((unit, lanes, "FAIL", "", "", "", "", str(error)))
             continue
-        rows.append((unit, lanes_of(unit_dir), "%d" % fields["unit_cells"],
+        per_lane = "%.0f" % (fields["unit_cells"] / int(lanes)) if lanes != "-" else "-"
+        rows.append((unit, lanes, "%d" % fields["unit_cells"], per_lane,
                      "%.0f" % fields["unit_area"], "%.1f" % fields["worst_slack"],
                      "%.1f" % fields["tns"], os.path.join(unit_dir, "paths.rpt")))
-    header = ("unit", "lanes", "cells", "area_um2", "wns_ps", "tns_ps", "paths")
-    widths = [max(len(row[i]) for row in rows + [header]) for i in range(6)]
+        paths.append((unit, names.get("worst_start", "-"), names.get("worst_end", "-")))
+    header = ("unit", "lanes", "cells", "per_lane", "area_um2", "wns_ps", "tns_ps", "paths")
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(7)]
     for row in [header] + rows:
-        print("  ".join(row[i].ljust(widths[i]) for i in range(6)) + "  " + row[6])
+        print("  ".join(row[i].ljust(widths[i]) for i in range(7)) + "  " + row[7])
+    if paths:
+        print()
+        header = ("unit", "worst_start", "worst_end")
+        widths = [max(len(row[i]) for row in paths + [header]) for i in range(2)]
+        for row in [header] + paths:
+            print("  ".join(row[i].ljust(widths[i]) for i in range(2)) + "  " + row[2])
     if failed:
         print("synth failed or unparsable: " + " ".join(failed))
         return 1

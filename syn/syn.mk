@@ -10,7 +10,9 @@ SYN_CORES ?= 4
 SYN_LAUNCH ?=
 # Full-size units take hours with the flow's speed script of ABC, so they are
 # mapped with its area script, and modules under 2,000 gate equivalents are
-# mapped inside their parent.
+# mapped inside their parent. Keep the limit below the size of trg_sincos.
+# Mapped inside a 16-lane group of trg_interp, its 32 tables take that ABC run
+# out of memory.
 SYN_FLOW_ARGS ?= ABC_AREA=1 SYNTH_MINIMUM_KEEP_SIZE=2000
 SYN_SRC = $(RTL_SRC) $(wildcard syn/wrap/*.sv) syn/config.mk syn/constraint.sdc syn/sta.tcl
 
