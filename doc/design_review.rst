@@ -5,8 +5,9 @@ The plan was reviewed twice before design work by reviewers who had no part
 in it. The first round worked concrete cases through the plan in ordinary
 operation, at limits and errors, and against the budgets. The second round
 read the revised plan against the requirements. Each finding below names the
-test or run that covers it. Tests are top-level tests at LANES = 256 run by
-``make test`` unless stated.
+test or run that covers it. Tests are top-level tests run by ``make test``
+on the LANES = 16 model unless stated; the labels without a ``16`` in their
+name are written for LANES = 256 and hold at either size.
 
 First round
 -----------
@@ -36,13 +37,13 @@ First round
      - critical
      - About 200 cells per lane-phase, 16-lane group modules, hierarchical
        synthesis, layout unit by unit.
-     - ``make synth`` per unit (physical design chapter). The complete
-       trg_bps on the reduced-precision arithmetic came to about 980 cells
-       per lane-phase at LANES = 16 in a Yosys mapping run outside the make
-       targets, and its ``make synth`` run did not finish. It is above the
-       400 ceiling and is not in this tree (known issue). trg_comp is about
-       6,600 cells per lane and polarization at LANES = 16
-       (``make synth``), so BPS is not the only large unit.
+     - ``make synth`` per unit (physical design chapter). trg_bps has no
+       area figure: its ``make synth`` run at LANES = 16 did not finish, and
+       a count from the RTL gives about 154 flip-flops per lane-phase, so the
+       budget is not met (known issue). The previous form of its window
+       stage mapped to about 980 cells per lane-phase. trg_comp is about
+       6,300 cells per lane and polarization and trg_interp about 12,100
+       cells per lane at LANES = 16, so BPS is not the only large unit.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols; in pilot and BPS mode every declared slip was false.
@@ -52,8 +53,9 @@ First round
        ambiguity exists.
      - ``false_slips_qpsk7_blind``, ``false_slips_qpsk7_pb``,
        ``false_slips_16qam8_blind``, ``false_slips_16qam8_pb``,
-       ``false_slips_block_two_pilots``, ``false_slips_block_qpsk7``. They
-       fail until the complete BPS unit lands (known issue).
+       ``false_slips_block_two_pilots``, ``false_slips_block_qpsk7`` and
+       their LANES = 16 twins ``false_slips16_*`` (16 times the words), all
+       passing on the LANES = 16 model.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -75,8 +77,8 @@ First round
      - Pilot floor, counting only while locked, and a clear command.
      - ``regs_lock_zero``, ``regs_counters_idle`` and, at LANES = 16,
        ``regs16_counters_idle_s128`` in pilot-only mode. The slip storm itself
-       needs blind mode: ``slip_noise_16qam`` (known issue until the complete
-       BPS unit lands).
+       needs blind mode: ``slip16_noise_16qam`` and ``slip16_noise_block``
+       pass, ``slip16_noise_block_130`` fails (known issue).
    * - 7
      - After a long noise-only stretch the loop integrator walked to about
        1 GHz and settled on an alias when signal returned at +200 MHz and
@@ -84,20 +86,23 @@ First round
      - major
      - Integrator and increment clamp at +/-200 MHz; the loop is
        reinitialized after every run of bad windows while out of lock.
-     - ``freq_noise_s128`` (6000 noise-only words, then +200 MHz at
-       S = 128: FREQ stays within range and lock returns).
+     - ``freq16_noise_s128`` at LANES = 16 (a noise-only stretch, then
+       +200 MHz at S = 128: FREQ stays within range and lock returns), and
+       ``freq_noise_s128`` with 6000 noise-only words on the LANES = 256
+       model, last run with the pilot-only trg_bps.
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
      - Unwrap and slope error leave the payload path; carry-save trees in
        BPS; 30 clocks.
-     - The latency checker of every test (30 clocks at LANES = 256). Slack
-       at the slow corner before placement (``make synth``): trg_fo_track
-       +794 ps at LANES = 256, trg_csr +965 ps, trg_comp +486 ps,
-       trg_ingress +526 ps and trg_pilot_est +697 ps at LANES = 16.
-       trg_slip in its earlier form missed by 135 ps at LANES = 16; its
-       current form, with the scans registered before the decision, has
-       +330 ps. trg_interp and trg_bps did not finish.
+     - The latency checker of every test (30 clocks at LANES = 256 when the
+       tree had the pilot-only trg_bps of the same stage count; 62 clocks at
+       LANES = 16 now). Slack at the slow corner before placement
+       (``make synth``, LANES = 16, trg_fo_track at 64): trg_ingress +567 ps,
+       trg_pilot_est +697 ps, trg_fo_track +840 ps, trg_interp +479 ps,
+       trg_slip +330 ps, trg_comp +486 ps, trg_csr +825 ps. trg_bps did not
+       finish; its window stage has one carry-propagate add per lane and
+       phase, but its rotation and distance stages chain several.
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.
@@ -150,18 +155,19 @@ Second round
      - major
      - The step only locates a slip. With no step the new offset applies
        from the first symbol of the segment.
-     - ``slip_start_quarter``, ``slip_start_half_s128``,
-       ``slip_start_three_block`` (one, two and three quarter turns from the
-       first symbol, no noise).
+     - ``slip16_start_quarter``, ``slip16_start_half_s128``,
+       ``slip16_start_three_block`` (one, two and three quarter turns from
+       the first symbol, no noise); the ``slip_start_*`` labels are their
+       LANES = 256 forms.
    * - 2
      - A slip shortly before a valid gap: the confirming pilot lies after
        the gap, so the slip outlived its next pilot.
      - major
      - When the confirming pilot is cut off by a gap, a restart or the
        floor, the pilot decides alone.
-     - ``slip_gap_s128``, ``slip_gap_quarter``. The rule is in trg_slip and
-       the model; the tests fail until the complete BPS unit lands (known
-       issue).
+     - ``slip_gap_s128``, ``slip_gap_quarter`` and their twins
+       ``slip16_gap_s128``, ``slip16_gap_quarter``, all passing on the
+       LANES = 16 model.
    * - 3
      - The lock flag of a word cannot be the state after its own pilots and
        leave with the word within 32 clocks.

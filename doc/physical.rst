@@ -305,6 +305,32 @@ flow.
      - 350.5
      - 20.8
 
+``make pnr UNIT=trg_pilot_est`` at LANES = 16 was placed and its clock tree
+built, and then the detailed router was stopped by the operating system when
+the machine ran out of memory (the router had reached 5.3 GB, 30 % of the
+first iteration, with 534 violations open). So the unit has no routed
+figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 23 23
+
+   * - After
+     - Cells
+     - Area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - Placement
+     - 20,764
+     - 2,940
+     - 226.3
+     - 36.7
+   * - Clock tree
+     - 22,171
+     - 3,114
+     - 208.4
+     - 0.1
+
 Not run
 -------
 
@@ -322,5 +348,5 @@ The following were not run, so no figure above stands for them:
   0.6 GB, when the run was stopped.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for any unit but trg_csr, and the gate-level simulation of a
-  synthesized or routed netlist.
+- ``make pnr`` to the final stage for any unit but trg_csr, and the
+  gate-level simulation of a synthesized or routed netlist.

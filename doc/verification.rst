@@ -37,8 +37,13 @@ Running
    * - Target
      - Content
    * - ``make test``
-     - The regression at LANES = 256 with fixed seeds. Tests listed in
-       ``dv/known_failures.txt`` run and report but do not fail it.
+     - The regression with fixed seeds on the LANES = 16 model, and on the
+       LANES = 256 model with ``DV_LANES=256``. Tests listed in
+       ``dv/known_failures.txt`` run and report but do not fail it. A
+       time-out, a crash or a log without a verdict fails a test even when it
+       is listed.
+   * - ``make coverage``
+     - Functional coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``
      - One test on the LANES = 16 model (``SIM_LANES`` selects another).
    * - ``make rsnr``
@@ -58,6 +63,18 @@ Running
      - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
      - The mutant table ``dv/mutants.tsv`` against its tests.
+
+The main list is written for LANES = 256, where every word holds a whole
+number of pilot spacings. The Verilator model of the whole block at
+LANES = 256 with the complete trg_bps has not been built on the 24 GB
+machine of this project, so ``make test`` runs the main list on the
+LANES = 16 model. The testbench and the model take the lane count as a
+parameter, and the tests place pilots, steps and gaps by symbol position, so
+they hold at either size. Labels whose word counts are sized for
+LANES = 256 (``DV_SIZED_256_*`` in ``dv/tests_*.mk``) run only on that model.
+Each has a twin with sixteen times the words in the LANES = 16 list, except
+the ``loop_step``, ``loop_ramp`` and ``loop_restart`` tests, whose twins
+would take several minutes each.
 
 Mutants
 -------
@@ -126,6 +143,11 @@ Test plan
    * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
      - Every value of every BPS field in all formats, gaps inside averaging
        windows, and commits of BPS fields under traffic.
+   * - ``bps_walk``
+     - All 144 combinations of format, phases, span, averaging, window and
+       joint or per-polarization averaging, committed in a seeded order under
+       traffic, each held for one or two superframes, with random spacing,
+       offset and pilot averaging, and with random gaps (``+GAPS``).
    * - ``slip_noise``, ``slip_step``, ``slip_start``, ``slip_gap``
      - Real slips from phase noise, a directed step corrected back to its
        location, a constellation turned from the start, and a slip before a
@@ -160,6 +182,14 @@ Test plan
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits.
+   * - ``rsnr_check``
+     - Short runs of the RSNR cost and quantization-loss figures (2 x 10^5
+       symbols per point), each checked against its target plus three
+       standard deviations of its own error counts. A run whose three
+       deviations exceed 0.1 dB fails as too short.
+   * - ``slip_count``
+     - Slips and corrected symbols per averaging mode, against the model,
+       with the rotation-matching detector at the output.
 
 The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track, trg_comp,
 trg_ingress and trg_interp are bound in every test. The ingress and interp
@@ -178,3 +208,216 @@ joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
 magnitudes at and around the floor.
+
+Results
+-------
+
+``make perf PERF_LANES=16`` measured these slip figures on the RTL at
+LANES = 16 over 32,320 words (about 10^6 payload symbols over both
+polarizations) per run, DP-16QAM at 8 dB SNR and 1 MHz linewidth. Slips and corrected
+symbols are the block's own counters (both polarizations); detector slips,
+turned segments and those that outlived a pilot come from the
+rotation-matching detector at the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Averaging
+     - Slips
+     - Corrected symbols
+     - Detector slips
+     - Outlived a pilot
+     - BER
+   * - pilot and BPS
+     - block 16, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.117
+   * - pilot and BPS
+     - block 16, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.122
+   * - pilot and BPS
+     - block 32, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.112
+   * - pilot and BPS
+     - block 32, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.118
+   * - pilot and BPS
+     - block 64, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.110
+   * - pilot and BPS
+     - block 64, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.114
+   * - pilot and BPS
+     - sliding 16, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.117
+   * - pilot and BPS
+     - sliding 16, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.122
+   * - pilot and BPS
+     - sliding 32, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.112
+   * - pilot and BPS
+     - sliding 32, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.118
+   * - pilot and BPS
+     - sliding 64, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.108
+   * - pilot and BPS
+     - sliding 64, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.113
+   * - blind
+     - block 16, joint
+     - 1,594
+     - 16,090
+     - 214
+     - 102
+     - 0.132
+   * - blind
+     - block 16, per polarization
+     - 2,302
+     - 23,053
+     - 598
+     - 293
+     - 0.150
+   * - blind
+     - block 32, joint
+     - 196
+     - 289
+     - 26
+     - 14
+     - 0.116
+   * - blind
+     - block 32, per polarization
+     - 902
+     - 1,026
+     - 147
+     - 91
+     - 0.131
+   * - blind
+     - block 64, joint
+     - 34
+     - 251
+     - 16
+     - 14
+     - 0.108
+   * - blind
+     - block 64, per polarization
+     - 189
+     - 1,584
+     - 80
+     - 77
+     - 0.117
+   * - blind
+     - sliding 16, joint
+     - 3,066
+     - 55,545
+     - 771
+     - 331
+     - 0.143
+   * - blind
+     - sliding 16, per polarization
+     - 130
+     - 2,110
+     - 1,780
+     - 821
+     - 0.173
+   * - blind
+     - sliding 32, joint
+     - 1,021
+     - 18,584
+     - 92
+     - 51
+     - 0.119
+   * - blind
+     - sliding 32, per polarization
+     - 2,328
+     - 41,713
+     - 379
+     - 199
+     - 0.136
+   * - blind
+     - sliding 64, joint
+     - 145
+     - 2,623
+     - 20
+     - 10
+     - 0.108
+   * - blind
+     - sliding 64, per polarization
+     - 663
+     - 11,475
+     - 96
+     - 53
+     - 0.119
+
+Functional coverage
+-------------------
+
+The monitor of the top-level testbench prints one ``COVER`` line per test,
+also when the test fails. It follows the active register set through the
+bit-true model: a word accepted with a superframe start while STATUS shows
+COMMIT_PENDING and TABLES_READY commits the shadow MODE and BPS registers, and
+a datapath reset restores the defaults. Every framed word is counted under its
+format, estimation mode, spacing, polarization averaging, number of phases,
+averaging mode, window and joint setting, with each reserved encoding as a bin
+of its own. A word in pilot and BPS mode or in blind mode also marks one of the
+144 BPS combinations of format, phases, span, averaging mode, window and
+joint. The line also counts valid gaps (and those between two BPS words of one
+superframe), commits (those that change MODE or BPS, and those on a word that
+directly follows another), datapath resets after traffic, register resets
+after the first, slip flags per polarization, and lock losses and
+acquisitions at the output.
+
+``make coverage`` reads ``$(BUILD)/logs`` after ``make test`` with
+``scripts/coverage.py``. Only passing tests are counted. A missing log, a log
+without exactly one ``COVER`` line or a line that cannot be read fails the
+target. The script prints every bin with its count and the number of tests
+that hit it, and a grid of the 144 BPS combinations.
