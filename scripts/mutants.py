@@ -113,7 +113,7 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as f:
-        lines = f.read().splitlines()
+        lines = [l for l in f.read().splitlines() if not l.startswith("#")]
     return [dict(zip(HEADER.split("\t"), l.split("\t"))) for l in lines[1:] if l]
 
 

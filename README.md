@@ -32,10 +32,9 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
 - Linear interpolation between pilot estimates with one word of look-ahead.
 - Pilot-resolved cycle-slip correction in blind mode, with pilot
   confirmation and slip location at the largest unwrapped step.
-- Blind phase search with 8 or 16 test phases and block or sliding-window
-  averaging on a reduced-precision copy of the symbol is specified and
-  modelled; the RTL unit in this tree is the pilot-only form (see known
-  issues).
+- Blind phase search with 8 or 16 test phases over +/-pi/8 after the pilot
+  stage or +/-pi/4 blind, block or sliding-window averaging over 16, 32 or
+  64 symbols, joint or per polarization, on an 8-bit copy of the symbol.
 - APB4 registers with shadow and active sets committed at a superframe start,
   counters with snapshot, lock state machine.
 
@@ -54,13 +53,14 @@ scripts with the ASAP7 platform.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the LANES = 256, 16 and 4 builds |
-| `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Top-level regression at LANES = 256 (and a few tests at LANES = 16) against the bit-true C model |
+| `make lint` | Verilator `-Wall` at LANES = 16 and 4, slang at 256, 16 and 4 |
+| `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256` runs the main list at full size, with the labels sized for it) |
+| `make coverage` | Functional coverage of the last `make test`, from the `COVER` line of every passing test |
 | `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 16 and 4 |
 | `make formal` | SymbiYosys proofs at LANES = 4: delay lines, stream order, commit rule |
 | `make sim TEST=name SEED=n` | One test on the LANES = 16 model (`SIM_LANES` selects another) |
-| `make perf` | Performance figures on the RTL over 10^6 symbols per point (`PERF_LANES`) |
+| `make perf` | Performance figures on the RTL over 10^6 symbols per point, one table (`PERF_LANES`, `PERF_SELECT`) |
 | `make rsnr` | RSNR cost at BER 1e-2 in pilot-only mode, 10^6 symbols per SNR point |
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
@@ -75,63 +75,81 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 
 | Figure | Target | Result | Target of make |
 |---|---|---|---|
-| Latency | at most 32 clocks, equal in all modes | 30 clocks at LANES = 256, checked on every word of every test | `make test` (`throughput` measures it apart from the scoreboard) |
-| Throughput | 512 symbols in and out on every valid clock | met in every test, including commits and gaps | `make test` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test outside the known issues | `make test` |
-| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off | FREQ within 0.2 MHz | within 0.075 MHz at S = 32, 64 and 128 in pilot-only mode (largest error 0.074 MHz at +200 MHz, S = 128), acquired after 6,336 to 7,872 words | `make test` (`loop_step_*`) |
-| Reacquisition at +200 MHz, S = 128, after 6000 noise-only words | reacquires within range | passes | `make test` (`freq_noise_s128`) |
-| AWGN penalty at BER 1e-2, pilot-only mode, LANES = 16 | tracks theory (at most 0.3 dB) | QPSK 0.57, 16QAM 0.48, 64QAM 0.59 dB | `make perf PERF_LANES=16` |
-| RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, pilot-only RTL at LANES = 16 | at most 0.3 dB | 0.49 dB | `make perf PERF_LANES=16` |
-| Quantization loss, RTL against the double model, pilot-only, LANES = 16 | within 0.15 dB | 0.030 dB (100 kHz, 0 ps/nm), 0.046 dB (1 MHz, 10,000 ps/nm) | `make perf PERF_LANES=16` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 62 clocks at LANES = 16 on every word in every mode with the complete trg_bps; 30 clocks at LANES = 256 with the earlier pilot-only trg_bps of the same stage count (no LANES = 256 model with the complete unit was built) | `make test` (`throughput16_modes`), `make perf PERF_LANES=16` |
+| Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 16 (32 symbols per clock there), including commits and gaps | `make test` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test outside the known issues, at LANES = 16 | `make test` |
+| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off | FREQ within 0.2 MHz | within 0.075 MHz at S = 32, 64 and 128 in pilot-only mode at LANES = 256, measured before the complete trg_bps landed; not run since (known issues) | `make test DV_LANES=256` (`loop_step_*`) |
+| Reacquisition at +200 MHz, S = 128, after a noise-only stretch | reacquires within range | passes at LANES = 16 | `make test` (`freq16_noise_s128`) |
+| RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point, LANES = 16 | at most 0.3 dB | 0.130 dB pilot and BPS, 0.171 dB blind | `make perf PERF_LANES=16` |
+| Quantization loss against the double model, 100 kHz, 0 ps/nm, LANES = 16 | within 0.15 dB | 0.050 dB pilot and BPS, 0.032 dB blind | `make perf PERF_LANES=16` |
+| Quantization loss against the double model, 1 MHz, 10,000 ps/nm, LANES = 16 | within 0.15 dB | 0.061 dB pilot and BPS, 0.031 dB blind | `make perf PERF_LANES=16` |
+| AWGN penalty at BER 1e-2, phase noise off, LANES = 16 | at most 0.3 dB | pilot and BPS: QPSK 0.121, 16QAM 0.138, 64QAM 0.241 dB; blind: QPSK 0.101, 16QAM 0.200, 64QAM 0.496 dB (miss); pilot-only: QPSK 0.57, 16QAM 0.48, 64QAM 0.59 dB (miss) | `make perf PERF_LANES=16` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, LANES = 16 | reported | none in pilot and BPS mode; 34 (block 64, joint) to 3,066 (sliding 16, joint) per 10^6 symbols in blind mode, table in `doc/verification.rst` | `make perf PERF_LANES=16` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| RSNR cost of the algorithm with BPS, C bit-true model | at most 0.3 dB | 0.13 dB pilot and BPS, 0.17 dB blind | `make qloss` |
-| Slack at the slow corner before placement | positive | +330 to +965 ps for trg_fo_track, trg_csr, trg_comp, trg_ingress, trg_pilot_est, trg_slip | `make synth` (lane counts in `doc/physical.rst`) |
+| Slack at the slow corner before placement | positive | +330 to +840 ps, every unit but trg_bps, at LANES = 16 (trg_fo_track at 64) | `make synth` (runs in `doc/physical.rst`) |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
-| Mutants of the tested units | every row killed or settled | 24 killed, 2 waived as equivalent, 4 without a catching test that passes on this tree (M01, M15, M20, M24) | `make mutants` |
+| Layout of trg_pilot_est, LANES = 16 | setup and hold met | reached clock tree synthesis: setup +208.4 ps, hold +0.1 ps, 22,171 cells; routing stopped for lack of memory | `make pnr UNIT=trg_pilot_est` |
+| Functional coverage | every bin | all 144 BPS combinations; 33 of 35 configuration bins (the reserved estimation-mode and spacing codes were not seen on framed words of a passing test) | `make coverage` |
+| Mutants of the tested units | every row killed or settled | 46 rows: 41 killed, 2 waived as equivalent, 3 known survivors (M15, M17, M32); M01, M20 and M24 are now killed by the slip tests | `make mutants` |
 
 ## Known issues
 
-- `trg_bps` in this tree is the pilot-only form (zero-angle index on every
-  lane). The complete unit on the reduced-precision arithmetic of the
-  specification matches the model at LANES = 16 (all 15 `bps_*` and all six
-  `false_slips_*` tests), but it is about 980 cells per lane-phase at
-  LANES = 16 in a Yosys mapping run outside the make targets, against the
-  budget of about 200 and the ceiling of 400, its window stage still chains
-  two carry-propagate adds, and its LANES = 256 Verilator model produced
-  1,148 C++ files that had not compiled after many minutes. So it is not
-  merged. Until it lands, the pilot and BPS mode and the blind mode do not
-  match the model, and every test in `dv/known_failures.txt` that needs
-  them fails: the `bps_*`, `slip_*` (but `slip_start_*`), `false_slips_*`,
-  `slip_random_*`, `slip_counted`, `slip_floor_*` and BPS-mode `awgn_*` and
-  `loop_*` tests, and the BPS unit-bench runs.
-- Pilot-only mode misses the RSNR-cost goal (0.49 dB) and the AWGN penalty
-  (0.48 to 0.59 dB), so `ber_awgn` and `awgn_*_pilot` fail as listed. The
-  C models put the RSNR cost with BPS at 0.13 dB.
-- The performance runs of `make perf` were run at LANES = 16 only; the
-  LANES = 256 figures and the slip table per averaging mode need the complete
-  trg_bps.
-- `trg_comp` is about 6,600 cells per lane and polarization at LANES = 16
-  (`make synth`), so it too is far above what the full-size block can hold.
-  The layout of the whole top at LANES = 4 synthesized to 212,714 cells, two
-  thirds of them flip-flops of the look-ahead delay lines.
-- In trg_slip the cross-group carry and the offset broadcast still share a
-  stage with other logic. The unit meets timing before placement at
-  LANES = 16 (+330 ps) but has not been synthesized at LANES = 256.
-- `make synth` has not run at LANES = 256 for trg_ingress, trg_pilot_est,
-  trg_interp, trg_slip and trg_comp, nor at all for trg_interp and trg_bps.
-  `make pnr` has finished for trg_csr only.
+- No LANES = 256 model with the complete trg_bps has been built. Its
+  Verilator build verilated in 11 minutes with 12 GB allocated and wrote
+  1,538 C++ files (1.4 GB of source), whose compile was stopped because it
+  would have run far past the time of a CI run; an earlier try on a loaded
+  machine did not get through verilation.
+  The main list of `make test` therefore runs on the LANES = 16 model. The
+  labels whose word counts are sized for LANES = 256 (the `loop_step_*`,
+  `loop_ramp_*`, `loop_restart_*`, `awgn_qpsk_*`, `slip_noise_*`,
+  `slip_start_*`, `freq_noise_s128` and `freq_restart` tests) run only with
+  `DV_LANES=256`, which has not been run since the complete unit landed. All
+  but the loop tests have twins sized for LANES = 16 in the suite. The loop
+  tests reach the 0.2 MHz bound at LANES = 16 only after far more words than
+  the suite can spend (`loop_step_s32_pilot` with 160,000 words still missed
+  it at 200 MHz by 0.19 MHz), so the frequency steps and ramps are checked in
+  CI only through `loop16_reinit`, `freq16_noise_s128` and
+  `freq16_restart`.
+- Every figure of `make perf` was measured at LANES = 16, not at the
+  LANES = 256 the requirements name, for the same reason.
+- trg_bps has no area figure. Its `make synth` run at LANES = 16 was still in
+  Yosys's coarse optimization after 35 minutes, and two plain Yosys mappings
+  did not finish either. Counting from the RTL gives about 154 flip-flops per
+  lane and test phase at LANES = 16, about 70 of them running sums held for
+  the look-ahead and context words, so the budget of about 200 cells per
+  lane-phase (ceiling 400) is not met by this structure. The best measured
+  figure is about 980 cells per lane-phase for the previous form of the
+  window stage. The rotation and distance stages still chain several adds.
+- Blind 64QAM misses the AWGN penalty (0.496 dB against 0.3 dB), and
+  pilot-only mode misses it in every format (0.48 to 0.66 dB), so
+  `ber_awgn`, `awgn_64qam_pilot` and `awgn16_qpsk_pilot` fail as listed
+  (`awgn_64qam_blind` passes in the suite on its shorter run with its
+  three-sigma margin).
+- Blind mode at 16QAM, 10 dB and 5 MHz with block averaging over 64 symbols
+  per polarization lets a turn outlive three pilots (`slip16_noise_block_130`,
+  seed 130; seeds 131 to 133 pass). The block matches the model, so this is
+  a limit of the slip algorithm as specified. In the slip table, blind mode
+  at 8 dB and 1 MHz lets turned segments outlive a pilot in every averaging
+  mode. In the block-32 per-polarization run of that table the two
+  polarizations reported exactly the same slip and corrected-symbol counts
+  (451 and 513 each); two other seeds gave different counts per
+  polarization, and the coincidence has not been explained.
+- `trg_comp` is about 6,300 cells per lane and polarization and `trg_interp`
+  about 12,100 cells per lane at LANES = 16 (`make synth`), so they too are
+  far above what the full-size block can hold. `make synth` has not run at
+  LANES = 256 for any unit, nor at all for trg_bps, and `make pnr` has
+  finished for trg_csr only.
 - Two adjacent pilots both received in the wrong quadrant confirm a false
   slip, or let a real one outlive one pilot, as the confirmation rule allows.
   A single bad pilot decides alone when the next pilot fails the floor or is
   cut off by a gap.
-- Mutant M15 survives every test (suspected equivalent, not shown). M01, M20
-  and M24 are killed by `slip_counted`, `slip_floor_words` and
-  `slip_floor_edge` only with a complete trg_bps.
-- `slip_random` never reached lock at LANES = 4, so the lock-status check it
-  was written for has not been exercised there. The STATUS.LOCK mismatch
-  seen earlier was found: the model applied register effects of words that
-  had left before a datapath reset; `lock_reset` covers it.
-- Coverage collection is not written.
-- `.ci/run` took 43 minutes on 8 cores against an aim of ten. Most of it is
-  the mutant step, which builds a LANES = 256 model for row M17 with two
-  compile jobs, and the two full regression models.
+- Mutant M15 survives every test (suspected equivalent, not shown). M17 is
+  equivalent at LANES = 16, where the only 16-lane group starts at lane 0;
+  it was killed on the LANES = 256 model, which is not built now. M32 (a
+  fine-index rise of exactly pi/4 counted as a quarter turn in blind mode)
+  survives because no test drives such a rise between two pilots.
+- `bps_commit` commits only after gaps; commits of BPS settings under
+  unbroken traffic are covered by `bps_walk`.
+- `.ci/run` was last timed at 43 minutes on 8 cores before the compiler
+  cache and the move to the LANES = 16 model, against an aim of ten
+  minutes.
