@@ -79,9 +79,13 @@ would take several minutes each.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate one-line test faults, drawn once with
-``shuf`` across the units, half of them in control logic, each fault taken
-from the fixed operator list of ``scripts/mutants.py``. Each row gives the
+``dv/mutants.tsv`` holds deliberate one-line test faults. Rows M01 to M30
+were drawn once with ``shuf`` across the units, half of them in control
+logic, each fault taken from the fixed operator list of
+``scripts/mutants.py``. Rows M31 to M46 were chosen by hand in trg_slip and
+trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
+exclusion, joint and per-polarization sums, carries across words, slip
+location, the confirmation rule and the floor). Each row gives the
 old and new text and the test that must catch it. A mutant is applied to a
 copy of the committed tree and counts as killed only when the test reports a
 failure; a build error, a crash or a wall-clock time-out is no kill. The rows
