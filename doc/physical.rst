@@ -307,9 +307,11 @@ flow.
 
 ``make pnr UNIT=trg_pilot_est`` at LANES = 16 was placed and its clock tree
 built, and then the detailed router was stopped by the operating system when
-the machine ran out of memory (the router had reached 5.3 GB, 30 % of the
-first iteration, with 534 violations open). So the unit has no routed
-figure.
+the machine ran out of memory (at 5.3 GB). The flow was then resumed from the
+same work folder with the flow's own ``finish`` target and the same
+configuration (two cores), so the routing and final figures below come from
+that second flow call, not from one ``make pnr`` run. The router ended with no
+DRC violation and peaked at about 6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -330,6 +332,16 @@ figure.
      - 3,114
      - 208.4
      - 0.1
+   * - Routing
+     - 22,171
+     - 3,114
+     - 135.1
+     - 23.3
+   * - Final report
+     - 22,171
+     - 3,114
+     - 195.8
+     - 26.4
 
 Not run
 -------
@@ -348,5 +360,5 @@ The following were not run, so no figure above stands for them:
   0.6 GB, when the run was stopped.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` to the final stage for any unit but trg_csr, and the
+- ``make pnr`` for any unit but trg_csr and trg_pilot_est, and the
   gate-level simulation of a synthesized or routed netlist.

@@ -88,7 +88,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Slack at the slow corner before placement | positive | +330 to +840 ps, every unit but trg_bps, at LANES = 16 (trg_fo_track at 64) | `make synth` (runs in `doc/physical.rst`) |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
-| Layout of trg_pilot_est, LANES = 16 | setup and hold met | reached clock tree synthesis: setup +208.4 ps, hold +0.1 ps, 22,171 cells; routing stopped for lack of memory | `make pnr UNIT=trg_pilot_est` |
+| Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 144 BPS combinations; 33 of 35 configuration bins (the reserved estimation-mode and spacing codes were not seen on framed words of a passing test) | `make coverage` |
 | Mutants of the tested units | every row killed or settled | 46 rows: 41 killed, 2 waived as equivalent, 3 known survivors (M15, M17, M32); M01, M20 and M24 are now killed by the slip tests | `make mutants` |
 
@@ -138,7 +138,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   about 12,100 cells per lane at LANES = 16 (`make synth`), so they too are
   far above what the full-size block can hold. `make synth` has not run at
   LANES = 256 for any unit, nor at all for trg_bps, and `make pnr` has
-  finished for trg_csr only.
+  finished for trg_csr and trg_pilot_est only.
 - Two adjacent pilots both received in the wrong quadrant confirm a false
   slip, or let a real one outlive one pilot, as the confirmation rule allows.
   A single bad pilot decides alone when the next pilot fails the floor or is
@@ -150,6 +150,10 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   survives because no test drives such a rise between two pilots.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
-- `.ci/run` was last timed at 43 minutes on 8 cores before the compiler
-  cache and the move to the LANES = 16 model, against an aim of ten
-  minutes.
+- `.ci/run` took 38 minutes on 8 cores (with a layout run beside it on two
+  of them), against an aim of ten minutes: `make test` 4 minutes,
+  `make test-unit` 2, lint, elaboration and proofs beside them, and
+  `make mutants` 32. Each mutant is a LANES = 16 model of its own; the first
+  batch of mutant builds found almost nothing in the compiler cache although
+  165 of 166 generated C++ files equal those of the regression model, and
+  the cache hit about half of all compiles by the end of the run.
