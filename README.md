@@ -106,8 +106,8 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   `DV_LANES=256`, which has not been run since the complete unit landed. All
   but the loop tests have twins sized for LANES = 16 in the suite. The loop
   tests reach the 0.2 MHz bound at LANES = 16 only after far more words than
-  the suite can spend (`loop_step_s32_pilot` with 160,000 words still missed
-  it at 200 MHz by 0.19 MHz), so the frequency steps and ramps are checked in
+  the suite can spend (`loop_step_s32_pilot` with 160,000 words still ended
+  0.39 MHz from the 200 MHz step), so the frequency steps and ramps are checked in
   CI only through `loop16_reinit`, `freq16_noise_s128` and
   `freq16_restart`.
 - Every figure of `make perf` was measured at LANES = 16, not at the
