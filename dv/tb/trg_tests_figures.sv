@@ -133,49 +133,15 @@ package trg_tests_figures_pkg;
       est_mode = EST_BPS;
       format = FORMAT_16QAM;
       modes_from_plusargs();
-      void'($value$plusargs("LINEWIDTH=%f", linewidth));
-      void'($value$plusargs("CD=%f", dispersion));
-      void'($value$plusargs("SNR_LOW=%f", low));
-      void'($value$plusargs("SNR_STEP=%f", step));
-      void'($value$plusargs("POINTS=%d", count));
       void'($value$plusargs("MARGIN=%f", margin));
       void'($value$plusargs("MAX_MARGIN=%f", largest));
-      if ($test$plusargs("DOUBLE")) begin
-        double_path();
-        fork
-          twin_run();
-        join_none
-      end
-      set_phase(linewidth, 0.0, 0.0);
-      set_dispersion(dispersion);
-      set_noise(low);
-      set_point(0, 8);
-      start_modes();
-      quiet_register_port();
-      for (int k = 0; k < count; k++) begin
-        snr_points.push_back(low + k * step);
-        set_noise(snr_points[k]);
-        set_point(k, 8);
-        run_words(scale + 8);
-      end
-      drain();
-      if (twin != null && twin_index.size() != 0)
-        fail($sformatf("the double model holds %0d words after the stream", twin_index.size()));
+      rsnr_sweep(low, step, count, linewidth, dispersion);
+      for (int k = 0; k < count; k++) snr_points.push_back(low + k * step);
 
       theory = trg_snr_for_ber(format, TARGET_BER);
       required_snr(channel, value, sigma);
       if (twin != null) required_snr(twin, double_value, double_sigma);
-      foreach (snr_points[k])
-        $display("TABLE rsnr %-8s LW %8.0f Hz CD %6.0f ps/nm SNR %6.2f dB BER rtl %0.4e double %0.4e theory %0.4e bits %0.0f slips %0.0f",
-                 name, linewidth, dispersion, snr_points[k],
-                 trg_channel_errors(channel, k) / trg_channel_bits(channel, k),
-                 twin == null ? -1.0 : trg_channel_errors(twin, k) / trg_channel_bits(twin, k),
-                 trg_ber_theory(format, snr_points[k]), trg_channel_bits(channel, k),
-                 trg_channel_slips(channel, k));
-      $display("TABLE rsnr-summary LW %8.0f Hz CD %6.0f ps/nm est %0d: RSNR rtl %0.3f dB theory %0.3f dB cost %0.3f dB%s",
-               linewidth, dispersion, est_mode, value, theory, value - theory,
-               twin == null ? "" : $sformatf(", double %0.3f dB quantization loss %0.3f dB", double_value,
-                                             value - double_value));
+      show_rsnr(low, step, count, linewidth, dispersion, value, theory, double_value);
       if (value < 0.0) fail("the points do not bracket BER 1e-2 for the block");
       else if (twin != null && double_value < 0.0) fail("the points do not bracket BER 1e-2 for the double model");
       else begin

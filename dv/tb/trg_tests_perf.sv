@@ -482,19 +482,10 @@ package trg_tests_perf_pkg;
                  $sformatf("%s est %0d", format == 0 ? "QPSK" : format == 1 ? "16QAM" : "64QAM", est_mode));
     endtask
 
-    // RSNR at BER 1e-2 of the block and, with +DOUBLE, of the double model
-    task test_rsnr_cost();
-      real low = 13.5;
-      real step = 0.5;
-      int count = 5;
-      real linewidth = 100e3;
-      real dispersion = 0.0;
-      real theory;
-      real required;
-      real required_double = -1.0;
-      est_mode = EST_PILOT;
-      format = FORMAT_16QAM;
-      modes_from_plusargs();
+    // SNR sweep low + k step, one measurement point each, with the double
+    // model beside the block on +DOUBLE; the arguments hold the defaults
+    task rsnr_sweep(inout real low, inout real step, inout int count, inout real linewidth,
+                    inout real dispersion);
       void'($value$plusargs("LINEWIDTH=%f", linewidth));
       void'($value$plusargs("CD=%f", dispersion));
       void'($value$plusargs("SNR_LOW=%f", low));
@@ -520,10 +511,11 @@ package trg_tests_perf_pkg;
       drain();
       if (twin != null && twin_index.size() != 0)
         fail($sformatf("the double model holds %0d words after the stream", twin_index.size()));
+    endtask
 
-      theory = trg_snr_for_ber(format, 1e-2);
-      required = trg_channel_required_snr(channel, count, 1e-2);
-      if (twin != null) required_double = trg_channel_required_snr(twin, count, 1e-2);
+    // table lines of a sweep, with the double model figures when it runs
+    function void show_rsnr(real low, real step, int count, real linewidth, real dispersion,
+                            real value, real theory, real double_value);
       for (int k = 0; k < count; k++)
         $display("TABLE rsnr %-8s LW %8.0f Hz CD %6.0f ps/nm SNR %6.2f dB BER rtl %0.4e double %0.4e theory %0.4e bits %0.0f slips %0.0f",
                  name, linewidth, dispersion, low + k * step,
@@ -532,9 +524,30 @@ package trg_tests_perf_pkg;
                  trg_ber_theory(format, low + k * step), trg_channel_bits(channel, k),
                  trg_channel_slips(channel, k));
       $display("TABLE rsnr-summary LW %8.0f Hz CD %6.0f ps/nm est %0d: RSNR rtl %0.3f dB theory %0.3f dB cost %0.3f dB%s",
-               linewidth, dispersion, est_mode, required, theory, required - theory,
-               twin == null ? "" : $sformatf(", double %0.3f dB quantization loss %0.3f dB", required_double,
-                                             required - required_double));
+               linewidth, dispersion, est_mode, value, theory, value - theory,
+               twin == null ? "" : $sformatf(", double %0.3f dB quantization loss %0.3f dB", double_value,
+                                             value - double_value));
+    endfunction
+
+    // RSNR at BER 1e-2 of the block and, with +DOUBLE, of the double model
+    task test_rsnr_cost();
+      real low = 13.5;
+      real step = 0.5;
+      int count = 5;
+      real linewidth = 100e3;
+      real dispersion = 0.0;
+      real theory;
+      real required;
+      real required_double = -1.0;
+      est_mode = EST_PILOT;
+      format = FORMAT_16QAM;
+      modes_from_plusargs();
+      rsnr_sweep(low, step, count, linewidth, dispersion);
+
+      theory = trg_snr_for_ber(format, 1e-2);
+      required = trg_channel_required_snr(channel, count, 1e-2);
+      if (twin != null) required_double = trg_channel_required_snr(twin, count, 1e-2);
+      show_rsnr(low, step, count, linewidth, dispersion, required, theory, required_double);
       if (required < 0.0) fail("the points do not bracket BER 1e-2 for the block");
       if (twin != null && required_double < 0.0) fail("the points do not bracket BER 1e-2 for the double model");
       if ($test$plusargs("COST") && required - theory > 0.3)
