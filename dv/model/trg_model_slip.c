@@ -1,3 +1,4 @@
+#include <stdio.h>
 #include <stdlib.h>
 
 #include "trg_model_core.h"
@@ -13,6 +14,17 @@ static int offset_after(const struct trg_core *core, const struct trg_word *word
     if (g < word->seg_first * core->lanes)
         return 0;
     return trg_sym_at(core, g)->k_after[p];
+}
+
+/* TRG_SLIP_TRACE in the environment prints every pilot decision of the
+ * bit-true model */
+static int tracing(void)
+{
+    static int state = -1;
+
+    if (state < 0)
+        state = getenv("TRG_SLIP_TRACE") != 0;
+    return state;
 }
 
 /* quarter-turn unwrap and pilot candidates of a blind-mode word, called in
@@ -87,6 +99,12 @@ static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g
             word->corrected[p] += corrected;
         }
         sym->k_after[p] = core->offset_k[p];
+        if (tracing() && !core->exact)
+            printf("SLIP pilot %lld pol %d fine %d count %d quadrant %d code %d candidate %d "
+                   "magnitude %.0f floor %d next %d before %d accepted %d location %lld\n",
+                   (long long)g, p, sym->fine[p], sym->u[p], sym->qv[p], sym->code[p], sym->cand[p],
+                   sym->mag[p], sym->floor_ok[p], next && next->floor_ok[p] ? next->cand[p] : -1,
+                   before, sym->accepted[p], (long long)sym->location[p]);
     }
 }
 
