@@ -570,6 +570,30 @@ Events. An accepted slip counts one slip for its polarization and sets the
 slip flag of the word holding pilot j. Its corrected symbols are the symbols
 of the segment at or after the location whose words see pilot j.
 
+Limits. A pilot is right when its reported quadrant Qv is the quadrant of its
+known value turned by the residual phase at the pilot (carrier phase less the
+NCO phase and the fine angle) rounded to a quarter turn. A turn that is
+present at a right pilot j, which passes the floor and is confirmed, ends
+there. The turn survives pilot j only when one of the following holds:
+
+- Pilot j is not right or fails the floor.
+- Pilot j + 1 is visible, passes the floor and is not right.
+- A second slip lies in the segment of pilot j + 1, so c_(j+1) differs from
+  c_j although both pilots are right.
+
+The requirement that no slip outlives the next pilot therefore holds only
+where none of these occurs. A pilot is not right either through noise, or
+because the fine angle of its symbol lies close to pi/4 away from the carrier
+phase modulo a quarter turn, which puts the rotated pilot close to an axis.
+With block averaging a whole block can take such an angle at low SNR. The
+unwrap does not count a jump of exactly pi/4 (delta = +/-16) as a quarter
+turn, so a block that is entered with a counted quarter turn and left with
+such a jump leaves the count a quarter turn off, which is a second slip at the
+first symbol of the next block. A turn outlives more than one pilot only
+where such pilots follow one another, for example two adjacent pilots that
+are not right and confirm a false candidate, followed by a right pilot whose
+confirming pilot lies after a second slip.
+
 Final derotation
 ----------------
 

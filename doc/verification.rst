@@ -402,6 +402,122 @@ rotation-matching detector at the output.
      - 53
      - 0.119
 
+Slip analysis
+-------------
+
+With ``TRG_SLIP_TRACE`` set in the environment the bit-true model prints
+every pilot decision (fine index, count u, reported quadrant, candidate,
+magnitude, floor, next candidate, offset in force, acceptance and location).
+Symbols are counted there from the first valid word after the datapath
+reset.
+
+``slip16_noise_block_130`` (blind, 16QAM, 16 phases, block averaging over 64
+symbols per polarization, S = 32, offset 0, 10 dB, 5 MHz) fails because a
+turn of Y outlives three pilots. Every output symbol, flag and register read
+matches the model, so the block follows the rule of the algorithm chapter.
+The decisions below come from ``make sim TEST=slip_noise SEED=130`` with the
+arguments of the label and ``TRG_SLIP_TRACE`` set. Whether a pilot was right
+was found by comparing it with the carrier phase inside the channel, which
+the testbench does not print. Every pilot passed the floor (magnitudes 279
+to 539 against 32). Symbol 118464 is lane 0 of word 7404.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pilot
+     - a
+     - u
+     - Right
+     - c_j
+     - c_(j+1)
+     - K before, after
+     - Index jump in the segment
+     - Segment before the pilot
+   * - 118464
+     - 26
+     - 0
+     - yes
+     - 3
+     - 2
+     - 3, 3
+     - +2 at the pilot
+     - not turned
+   * - 118496
+     - 26
+     - 0
+     - no
+     - 2
+     - 2
+     - 3, 2 (from 118465)
+     - none
+     - turned
+   * - 118528
+     - 6
+     - 1
+     - no
+     - 2
+     - 3
+     - 2, 2
+     - -20 at the pilot, counted as a turn
+     - turned
+   * - 118560
+     - 6
+     - 1
+     - yes
+     - 3
+     - 2
+     - 2, 2
+     - none
+     - turned
+   * - 118592
+     - 22
+     - 1
+     - yes
+     - 2
+     - 2
+     - 2, 2
+     - +16 at the pilot, not counted as a turn
+     - turned
+   * - 118624
+     - 22
+     - 1
+     - yes
+     - 2
+     - 2
+     - 2, 2
+     - none
+     - not turned
+
+Noise turned pilot 118496 out of its quadrant, although its residual phase
+was only 2.4 pi/64. Pilot 118528 opens a block for which BPS chose index 6
+while the carrier lay 14.4 pi/64 away modulo a quarter turn, so the rotated
+pilot lay close to an axis and was not right either. The two confirmed the
+false candidate 2, which took effect from the first symbol of the segment
+because the segment held no step. Pilot 118560 was right and gave 3, but the
+block ended at pilot 118592 with a jump of exactly pi/4 (index 6 to 22),
+which the unwrap does not count, so the count was a quarter turn off from
+there. Pilot 118592 was right for its own block and gave 2, which refused the
+confirmation of pilot 118560 and matched the offset in force, so the turn
+ended at symbol 118592. These are the first and third conditions under
+Limits in the slip section of the algorithm chapter, and the test stays a
+known failure.
+
+In the slip table, the blind run with block averaging over 32 symbols per
+polarization (``slips_blind_block32_pol``, seed 420320) reported 451 slips
+and 513 corrected symbols for each polarization. Repeated with
+``make perf PERF_LANES=16 PERF_SELECT=slips_blind_block32_pol`` and
+``TRG_SLIP_TRACE`` set, it gives the same counts, and the run was per
+polarization. Its COVER line counts all 32,368 framed words under block
+averaging over 32 symbols without joint averaging, the fine indices of X and
+Y differ at 13,988 of the 16,184 pilots, and the model accepted 454 slips for
+X and 461 for Y, only 18 of them at a pilot shared by both. The COVER line
+also counts 454 and 461 slip flags at the ports. With W = S = 32 and offset 0
+every block boundary is a pilot, so 449 of the slips counted for each
+polarization were located at the pilot itself and two at the first symbol of
+a segment without a step, which gives 449 + 2 x 32 = 513 corrected symbols
+for each. The equal counts are a coincidence of two independent sets of
+events, and no per-polarization setting acted as joint in this run.
+
 Functional coverage
 -------------------
 
