@@ -183,6 +183,13 @@ Test plan
    * - ``slip_counted``, ``slip_floor_words``, ``slip_floor_edge``
      - A slip counted while locked, and pilot magnitudes at, below and above
        the floor deciding a slip.
+   * - ``pol_skew``
+     - Y turned by pi/8 against X with phase noise off, BPS per polarization
+       in blind mode (block 32, sliding 64) and in pilot and BPS mode
+       (sliding 32). The BER of both polarizations must stay within 0.5 dB
+       of AWGN theory plus three standard deviations, so a per-polarization
+       setting that acts as joint fails without relying on the model (the
+       same runs with ``+JOINT=1`` show a penalty of about 4.3 dB).
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits.

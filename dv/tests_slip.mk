@@ -10,4 +10,7 @@ DV_TESTS_SLIP_16 = \
 	slip_random_213:slip_random:213:+WORDS=3000 \
 	slip_counted:slip_counted:214: \
 	slip_floor_words:slip_floor_words:215: \
-	slip_floor_edge:slip_floor_edge:216:
+	slip_floor_edge:slip_floor_edge:216: \
+	pol_skew16_blind_block32:pol_skew:217:+EST=2,+SLIDING=0,+WINDOW=32,+WORDS=1600 \
+	pol_skew16_blind_slide64:pol_skew:218:+EST=2,+SLIDING=1,+WINDOW=64,+WORDS=1600 \
+	pol_skew16_pb_slide32:pol_skew:219:+EST=1,+SLIDING=1,+WINDOW=32,+WORDS=1600

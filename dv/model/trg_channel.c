@@ -88,6 +88,7 @@ typedef struct {
   double step[MAX_STEPS];
   int steps;
   double gain;
+  double skew;
   double cd;
   cd_filter *apply[2];
   cd_filter *comp[2];
@@ -403,6 +404,11 @@ void trg_channel_set_signal(void *channel, double gain) {
   c->gain = gain;
 }
 
+void trg_channel_set_skew(void *channel, double radians) {
+  channel_t *c = channel;
+  c->skew = radians;
+}
+
 void trg_channel_set_point(void *channel, int point, int skip_words) {
   channel_t *c = channel;
   if (point < 0 || point >= TRG_CHANNEL_MAX_POINTS) point = 0;
@@ -506,7 +512,7 @@ static void oscillator(channel_t *c, cplx *x) {
     sigma = sqrt(payload_power(format) / pow(10.0, c->snr_db / 10.0) / 2.0);
   }
   for (int p = 0; p < 2; p++) {
-    x[p] = rotate(x[p], angle);
+    x[p] = rotate(x[p], p ? angle + c->skew : angle);
     if (sigma > 0.0) {
       x[p].re += sigma * rng_gauss(&c->rng);
       x[p].im += sigma * rng_gauss(&c->rng);

@@ -33,6 +33,10 @@ void trg_channel_set_step(void *channel, long symbol, double radians);
  * leaves noise only, or all-zero input with the noise off */
 void trg_channel_set_signal(void *channel, double gain);
 
+/* fixed phase of Y against X from the next symbol generated, as an
+ * equalizer may leave it; the phase noise stays common */
+void trg_channel_set_skew(void *channel, double radians);
+
 /* result bin of the words generated from now on, and how many of its first
  * words are left out of the error count */
 void trg_channel_set_point(void *channel, int point, int skip_words);

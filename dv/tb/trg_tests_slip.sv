@@ -5,6 +5,8 @@ package trg_tests_slip_pkg;
   import trg_tests_modes_pkg::*;
   import trg_stream_pkg::*;
 
+  import "DPI-C" function void trg_channel_set_skew(chandle channel, real radians);
+
   class trg_slip_test extends trg_mode_test;
     int        floor_value = 32;
     bit [31:0] lock_value = 32'h0004_0426;
@@ -16,7 +18,7 @@ package trg_tests_slip_pkg;
     endfunction
 
     static function bit handles(string name);
-      return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge"};
+      return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew"};
     endfunction
 
     task start_slip();
@@ -201,6 +203,27 @@ package trg_tests_slip_pkg;
       if (slip_words[0].size() == 0 || slip_words[1].size() == 0) fail("no slip was declared");
     endtask
 
+    // Y turned by pi/8 against X, no phase noise. BPS per polarization
+    // follows each, so the BER stays near AWGN theory. Joint sums would leave
+    // both polarizations about pi/16 off.
+    task test_pol_skew();
+      real snr;
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      joint = 1'b0;
+      modes_from_plusargs();
+      snr = trg_snr_for_ber(format, 1e-2);
+      trg_channel_set_noise(channel, snr);
+      trg_channel_set_phase(channel, 0.0, 0.0, 0.1);
+      trg_channel_set_skew(channel, PI / 8);
+      trg_channel_set_point(channel, 0, 2 * sf_words);
+      notes.push_back($sformatf("%s, Y at pi/8 from X", mode_text()));
+      start_modes();
+      run_words(scale + 2 * sf_words);
+      drain();
+      check_awgn(0, format, snr, 0.5, 1'b0, $sformatf("est %0d %s", est_mode, joint ? "joint" : "per pol"));
+    endtask
+
     virtual task run_extra(output bit known);
       known = 1'b1;
       case (name)
@@ -216,6 +239,10 @@ package trg_tests_slip_pkg;
             "slip_floor_words": test_slip_floor_words();
             default: test_slip_floor_edge();
           endcase
+        end
+        "pol_skew": begin
+          budget = 100 * longint'(scale) + 100000;
+          test_pol_skew();
         end
         default: super.run_extra(known);
       endcase
