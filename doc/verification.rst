@@ -517,7 +517,7 @@ and 513 corrected symbols for each polarization. Repeated with
 polarization. Its COVER line counts all 32,368 framed words under block
 averaging over 32 symbols without joint averaging, the fine indices of X and
 Y differ at 13,988 of the 16,184 pilots, and the model accepted 454 slips for
-X and 461 for Y, only 18 of them at a pilot shared by both. The COVER line
+X and 461 for Y, with only 18 pilots accepting a slip in both. The COVER line
 also counts 454 and 461 slip flags at the ports. With W = S = 32 and offset 0
 every block boundary is a pilot, so 449 of the slips counted for each
 polarization were located at the pilot itself and two at the first symbol of
