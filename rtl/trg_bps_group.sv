@@ -20,7 +20,6 @@ module trg_bps_group
     output logic [   LOOK:0][       1:0][  PHASES-1:0][ RUN_W-1:0]            total,
     output logic [   LOOK:0][       1:0][   GROUP-1:0][PHASES-1:0][RUN_W-1:0] run
 );
-  /*verilator no_inline_module*/
 
   localparam int DIST_W = 2 * ERR_W + 1;
 

@@ -14,7 +14,6 @@ module trg_bps_lane
     output logic [  PHASES-1:0][       1:0] sign,
     output logic [  PHASES-1:0][DIST_W-1:0] distance
 );
-  /*verilator no_inline_module*/
 
   localparam int CENTER = PHASES / 2;
   localparam int KW = BPS_COEF_SHIFT;

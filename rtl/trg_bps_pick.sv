@@ -15,7 +15,6 @@ module trg_bps_pick
     output logic [      1:0][GROUP-1:0][ IDX_W-1:0]            idx,
     output logic [      1:0][COL_W-1:0]                        pilot_col
 );
-  /*verilator no_inline_module*/
 
   localparam int QUARTERS = 4;
   localparam int CENTER = PHASES / 2;

@@ -16,7 +16,6 @@ module trg_bps_window #(
     input  logic [   SPAN-1:0][      1:0][ GROUP-1:0][PHASES-1:0][RUN_W-1:0] run,
     output logic [        1:0][GROUP-1:0][PHASES-1:0][ SUM_W-1:0]            sum
 );
-  /*verilator no_inline_module*/
 
   localparam int GROUP_LOG2 = $clog2(GROUP);
   localparam int SIZES = 3;
