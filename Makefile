@@ -14,6 +14,7 @@ export TMPDIR := /tmp
 SIM_LANES ?= 16
 SIM_ARGS ?= +WORDS=512
 SIM_SECONDS ?= 600
+SIM_COVERAGE = +verilator+coverage+file+$(BUILD)/sim/$(TEST).dat
 MUTANT_JOBS ?= 4
 
 all: lint elab test
@@ -45,7 +46,7 @@ mutants:
 	  --jobs $(MUTANT_JOBS)
 
 sim: $(BUILD)/l$(SIM_LANES)/Vtb
-	@echo '$(TEST) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS)' | \
+	@echo '$(TEST) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS) $(SIM_COVERAGE)' | \
 	  python3 scripts/verdict.py $(BUILD)/sim --jobs 1 --seconds $(SIM_SECONDS)
 
 clean:

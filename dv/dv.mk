@@ -31,6 +31,10 @@ DV_MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(DV_BUILD_JOBS))
 DV_VERILATOR = verilator --cc --exe --main --timing --assert --verilate-jobs $(DV_BUILD_JOBS) \
 	--output-split 20000 --output-groups 0 \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS "-I$(abspath dv/model)" -LDFLAGS -lm
+# The regression model always counts line and branch coverage of rtl/, which
+# costs less than a second model (see the verification chapter).
+DV_COVERAGE_FILES = dv/coverage.vlt $(BUILD)/coverage_constant.vlt
+DV_COVERAGE = --coverage-line $(DV_COVERAGE_FILES)
 DV_COMPILE = $(DV_CACHE_ENV) $(MAKE) -s $(DV_MAKE_JOBS) OBJCACHE=$(DV_CCACHE) \
 	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
@@ -84,10 +88,10 @@ DV_KNOWN = dv/known_failures.txt
 $(BUILD)/c/libdvc.a: $(call dv_objects,$(DV_C))
 	rm -f $@ && ar rcs $@ $^
 
-$(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f)
+$(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f) $(DV_COVERAGE_FILES)
 	@mkdir -p $(@D)
 	@rm -f $@
-	$(DV_VERILATOR) --top-module tb_top -GLANES=$* --Mdir $(@D) -o Vtb $(DV_RTL) $(DV_TB) \
+	$(DV_VERILATOR) $(DV_COVERAGE) --top-module tb_top -GLANES=$* --Mdir $(@D) -o Vtb $(DV_RTL) $(DV_TB) \
 		$(abspath $<) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	+$(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
@@ -96,16 +100,18 @@ build-16: $(BUILD)/l16/Vtb
 
 comma := ,
 dv_run = $(word 2,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=$(word 4,$(1)) \
-	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS)
+	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS) +verilator+coverage+file+$(BUILD)/logs/$(word 2,$(1)).dat
 
 test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
+	@rm -f $(BUILD)/logs/*.dat
 	@printf '%s\n' $(foreach run,$(DV_RUNS),'$(call dv_run,$(subst :, ,$(subst $(comma), ,$(run))))') | \
 		python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
 		--jobs $(DV_JOBS) --seconds $(DV_SECONDS)
 
 rsnr: $(BUILD)/l256/Vtb
 	@mkdir -p $(BUILD)/l256/logs
-	$(BUILD)/l256/Vtb +TEST=rsnr +SEED=1 +WORDS=$(RSNR_WORDS) | tee $(BUILD)/l256/logs/rsnr.log
+	$(BUILD)/l256/Vtb +TEST=rsnr +SEED=1 +WORDS=$(RSNR_WORDS) \
+		+verilator+coverage+file+$(BUILD)/l256/logs/rsnr.dat | tee $(BUILD)/l256/logs/rsnr.log
 	@grep -q "^PASS " $(BUILD)/l256/logs/rsnr.log
 
 -include dv/perf.mk dv/unit/unit.mk

@@ -57,7 +57,8 @@ perf: $(if $(PERF_MODEL),,$(PERF_VTB))
 		seed=$$(echo {} | cut -d: -f3); args=$$(echo {} | cut -d: -f4 | tr , " "); \
 		log=$(PERF_DIR)/$$label.log; start=$$(date +%s); \
 		echo "$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS)" > $$log; \
-		$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS) >> $$log 2>&1; \
+		$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS) \
+			+verilator+coverage+file+$(PERF_DIR)/$$label.dat >> $$log 2>&1; \
 		echo "done $$label in $$(( $$(date +%s) - start )) s"'
 	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) perf-table
 

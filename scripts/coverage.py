@@ -3,6 +3,7 @@ import argparse
 import glob
 import os
 import re
+import subprocess
 import sys
 
 FIELDS = {
@@ -48,6 +49,80 @@ class LogError(Exception):
     pass
 
 
+# code coverage points of verilator_coverage data: a block point counts as a
+# line, any other (if, else, case item) as a branch
+POINT = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
+
+
+def read_points(path):
+    with open(path, errors="replace") as f:
+        lines = f.read().splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage-3"):
+        raise LogError(f"{path}: not a coverage data file")
+    points = []
+    for line in lines[1:]:
+        match = POINT.match(line)
+        if not match:
+            raise LogError(f"{path}: cannot read '{line[:80]}'")
+        keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        if not {"f", "l", "o", "h"} <= set(keys):
+            raise LogError(f"{path}: point without file, line, kind or scope: {line[:80]}")
+        points.append((keys, int(match.group(2))))
+    return points
+
+
+# a point belongs to the unit instantiated under the top level; a module of
+# several units has its scopes merged into one name with a wildcard
+def unit_of(scope, top):
+    parts = scope.split(".")
+    if len(parts) < 3 or parts[:2] != top.split("."):
+        return "top"
+    if "*" in parts[2]:
+        return "shared"
+    return parts[2].removeprefix("u_")
+
+
+def code_coverage(dats, folder, top, minimum):
+    os.makedirs(folder, exist_ok=True)
+    merged = os.path.join(folder, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    result = subprocess.run(["verilator_coverage", "--write", merged] + dats,
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.isfile(merged):
+        raise LogError(f"verilator_coverage failed: {result.stdout}{result.stderr}".strip())
+    points = [(k, n) for k, n in read_points(merged) if k["f"].startswith("rtl/")]
+    if not points:
+        raise LogError(f"{merged}: no point in rtl/")
+
+    # units, then the total
+    table = {}
+    missed = []
+    for keys, count in points:
+        kind = "lines" if keys["o"] == "block" else "branches"
+        for name in (unit_of(keys["h"], top), "total"):
+            row = table.setdefault(name, {"lines": [0, 0], "branches": [0, 0]})
+            row[kind][1] += 1
+            row[kind][0] += count > 0
+        if count == 0:
+            missed.append(f"{keys['f']}:{keys['l']} {keys['o']} {keys['h']}")
+    with open(os.path.join(folder, "missed.txt"), "w") as f:
+        f.writelines(line + "\n" for line in sorted(missed))
+
+    def percent(pair):
+        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+    print(f"{'unit':<14} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    for name in sorted(table, key=lambda n: (n == "total", n)):
+        row = table[name]
+        print(f"{name:<14} {row['lines'][0]:>6}/{row['lines'][1]:<6} {percent(row['lines']):>6.1f} "
+              f"{row['branches'][0]:>6}/{row['branches'][1]:<6} {percent(row['branches']):>6.1f}")
+    print(f"{len(missed)} points missed, listed in {folder}/missed.txt")
+    total = table["total"]
+    low = [kind for kind in ("lines", "branches") if percent(total[kind]) < minimum]
+    return [f"RTL {kind} covered {percent(total[kind]):.1f} %, below {minimum} %" for kind in low]
+
+
 def parse_cover(path):
     with open(path, errors="replace") as f:
         lines = f.read().splitlines()
@@ -89,9 +164,12 @@ def parse_cover(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Functional coverage of a regression folder.")
+    parser = argparse.ArgumentParser(description="Functional and code coverage of a regression folder.")
     parser.add_argument("logs", help="folder holding <label>.log of every test")
     parser.add_argument("labels", nargs="*", help="labels that must each have a log")
+    parser.add_argument("--code", help="folder for the merged code coverage of the passing tests")
+    parser.add_argument("--top", default="tb_top.dut", help="scope of the design")
+    parser.add_argument("--minimum", type=float, default=90.0, help="least line and branch percentage")
     args = parser.parse_args()
 
     if args.labels:
@@ -154,6 +232,24 @@ def main():
     print()
     print(f"bins hit: {bins_hit} of {len(rows)}")
     print(f"bps combinations hit: {combos} of {COMBOS}")
+    if bins_hit < len(rows):
+        errors.append(f"{len(rows) - bins_hit} bins missed")
+    if combos < COMBOS:
+        errors.append(f"{COMBOS - combos} bps combinations missed")
+
+    # every passing test leaves its own data beside its log
+    if args.code:
+        dats = [os.path.join(args.logs, f"{label}.dat") for label, _ in counted]
+        absent = [path for path in dats if not os.path.isfile(path)]
+        errors.extend(f"{path}: missing" for path in absent)
+        print()
+        if not dats:
+            errors.append("no coverage data")
+        elif not absent:
+            try:
+                errors.extend(code_coverage(dats, args.code, args.top, args.minimum))
+            except LogError as error:
+                errors.append(str(error))
 
     for error in errors:
         print(f"ERROR {error}", file=sys.stderr)
