@@ -13,7 +13,9 @@ DV_TESTS_REGS = \
 	regs_commit_fields:commit_fields:35: \
 	regs_collisions:collisions:36: \
 	regs_registers:registers:37: \
-	regs_lock_reset:lock_reset:39:
+	regs_lock_reset:lock_reset:39: \
+	regs_reserved_codes:reserved_codes:40: \
+	regs_full_scale:full_scale:43:
 
 # run on the LANES = 16 model
 DV_TESTS_REGS_16 = \

@@ -4,6 +4,7 @@ package trg_tests_regs_pkg;
 
   // macros of include/trg_cpe_regs.h, by name without the TRG_CPE_ prefix
   import "DPI-C" function int trg_header(string name, output int unsigned value);
+  import "DPI-C" function void trg_channel_set_signal(chandle channel, real gain);
 
   typedef enum int {
     FILL_ZERO,
@@ -616,6 +617,87 @@ package trg_tests_regs_pkg;
       check_ber_zero(2);
     endtask
 
+    // MODE with the spacing field forced to its reserved code, which acts as
+    // S = 128, so the channel frames at 128
+    function bit [31:0] mode_reserved_spacing();
+      spacing = 128;
+      return mode_word() | prep("MODE_SPACING", 3);
+    endfunction
+
+    // reserved estimation-mode and spacing codes on framed words under
+    // traffic, each beside the encoding it acts as
+    task test_reserved_codes();
+      sf_words = 16;
+      trg_channel_set_phase(channel, 0.0, 2e6, 0.0);
+      start();
+      run_words(2 * sf_words);
+
+      est_mode = 3;
+      offset = 7;
+      commit_field("MODE", mode_word());
+      run_words(2 * sf_words);
+      offset = 100;
+      commit_field("MODE", mode_reserved_spacing());
+      commit_field("BPS", prep("BPS_PHASES", 0) | prep("BPS_SLIDING", 0) | prep("BPS_WINDOW", 3) |
+                          prep("BPS_JOINT", 0));
+      run_words(2 * sf_words);
+
+      est_mode = 1;
+      format = FORMAT_QPSK;
+      offset = 31;
+      commit_field("MODE", mode_reserved_spacing());
+      commit_field("BPS", default_value("BPS"));
+      est_mode = 0;
+      format = FORMAT_64QAM;
+      commit_field("MODE", mode_reserved_spacing());
+
+      // the encodings the reserved codes act as
+      est_mode = 2;
+      format = FORMAT_16QAM;
+      spacing = 128;
+      commit_field("MODE", mode_word());
+      est_mode = 3;
+      spacing = 32;
+      offset = 0;
+      commit_field("MODE", mode_word());
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero();
+    endtask
+
+    // the signal at 2.5 times its normal level is clipped to 8 bits at the
+    // input, -128 included, in every estimation mode
+    task test_full_scale();
+      sf_words = 16;
+      format = FORMAT_64QAM;
+      est_mode = 1;
+      trg_channel_set_signal(channel, 2.5);
+      trg_channel_set_phase(channel, 0.0, 20e6, 0.7);
+      start();
+      run_words(scale / 4);
+      est_mode = 2;
+      commit_field("MODE", mode_word());
+      run_words(scale / 4);
+
+      // In blind mode the coarse stage turns by the NCO alone, so a loop held
+      // at a fixed increment turns the clipped corners through every angle
+      // and the coarse and 8-bit values saturate. The increment beyond FMAX
+      // acts clamped.
+      commit_field("LOOP_INIT", prep("LOOP_INIT_INCREMENT", hdr("FMAX") + 4000));
+      commit_field("LOOP", loop_word(0, 5, 10));
+      run_words(scale / 4);
+      commit_field("LOOP_INIT", prep("LOOP_INIT_INCREMENT", 3000));
+      format = FORMAT_16QAM;
+      commit_field("MODE", mode_word());
+      run_words(scale / 4);
+
+      commit_field("LOOP", default_value("LOOP"));
+      est_mode = 0;
+      format = FORMAT_QPSK;
+      commit_field("MODE", mode_word());
+      run_words(scale / 4);
+    endtask
+
     // requests that meet at one edge
     task test_collisions();
       bit [31:0] first[6];
@@ -898,6 +980,8 @@ package trg_tests_regs_pkg;
         "counters_idle": test_counters_idle();
         "resets": test_resets();
         "commit_fields": test_commit_fields();
+        "reserved_codes": test_reserved_codes();
+        "full_scale": test_full_scale();
         "collisions": test_collisions();
         "registers": test_registers();
         default: super.run_extra(known);
