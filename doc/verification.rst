@@ -43,7 +43,7 @@ Running
        time-out, a crash or a log without a verdict fails a test even when it
        is listed.
    * - ``make coverage``
-     - Functional coverage of the last ``make test`` (below).
+     - Functional and code coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``
      - One test on the LANES = 16 model (``SIM_LANES`` selects another).
    * - ``make rsnr``
@@ -116,6 +116,15 @@ Test plan
        APB access in the first cycle after the reset.
    * - ``random_regs``
      - Start from random register state, reserved encodings included.
+   * - ``reserved_codes``
+     - The reserved estimation-mode and spacing codes committed under
+       traffic in every estimation mode and format, with the reserved window
+       code, and beside the encodings they act as.
+   * - ``full_scale``
+     - The signal at 2.5 times its normal level, clipped to 8 bits at the
+       input, in each estimation mode, and in blind mode with the loop held
+       at an increment beyond FMAX and at a fixed one, so that the coarse
+       and 8-bit values saturate.
    * - ``lfsr_jump``
      - Non-default taps, random seeds and commits to every spacing.
    * - ``pilot_values``
@@ -402,8 +411,17 @@ rotation-matching detector at the output.
      - 53
      - 0.119
 
+Coverage
+--------
+
+``make coverage`` reads the logs and coverage data that ``make test`` leaves
+in ``$(BUILD)/logs`` and counts only the passing tests. It fails when a log or
+a data file of a passing test is missing or cannot be read, when a functional
+bin or a BPS combination is never hit, and when fewer than 90 % of the RTL
+lines or branches are reached.
+
 Functional coverage
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The monitor of the top-level testbench prints one ``COVER`` line per test,
 also when the test fails. It follows the active register set through the
@@ -418,10 +436,141 @@ joint. The line also counts valid gaps (and those between two BPS words of one
 superframe), commits (those that change MODE or BPS, and those on a word that
 directly follows another), datapath resets after traffic, register resets
 after the first, slip flags per polarization, and lock losses and
-acquisitions at the output.
+acquisitions at the output. The regression hits all 35 bins and all 144 BPS
+combinations. The reserved estimation-mode and spacing codes on framed words
+come from ``reserved_codes``.
 
-``make coverage`` reads ``$(BUILD)/logs`` after ``make test`` with
-``scripts/coverage.py``. Only passing tests are counted. A missing log, a log
-without exactly one ``COVER`` line or a line that cannot be read fails the
-target. The script prints every bin with its count and the number of tests
-that hit it, and a grid of the 144 BPS combinations.
+A log without exactly one ``COVER`` line, or with a line that cannot be
+read, fails the target. ``scripts/coverage.py`` prints every bin with its
+count and the number of tests that hit it, and a grid of the 144 BPS
+combinations.
+
+Code coverage
+~~~~~~~~~~~~~
+
+The LANES = 16 model of ``make test`` is always built with Verilator's line
+coverage (``--coverage-line``). It counts every statement block, here called
+a line, and every arm of an ``if``, ``case`` or conditional operator, here
+called a branch. The counts of all instances of a module inside one unit are
+added, so a point is reached when any lane or polarization reaches it. Every
+test writes its own data file next to its log. ``make coverage`` merges the
+files of the passing tests with ``verilator_coverage`` into
+``$(BUILD)/coverage/merged.dat``, counts the points of ``rtl/`` per unit (the
+instance under ``trg_top`` that holds them, or ``shared`` for a module that
+Verilator merges across units), and lists every point never reached in
+``$(BUILD)/coverage/missed.txt``.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Excluded
+     - Given in
+     - Reason
+   * - The testbench, ``dv/tb/``
+     - ``dv/coverage.vlt``
+     - Not part of the design.
+   * - The bound assertion checkers, ``rtl/*_sva.sv``
+     - ``dv/coverage.vlt``
+     - Bound only in simulation and never synthesized.
+   * - Functions of constant arguments: ``log2_floor`` and ``odd_rest`` of
+       trg_bps_lane, ``step_table`` of trg_cordic, ``lfsr_step``,
+       ``jump_matrix`` and ``output_rows`` of trg_ingress_lfsr,
+       ``jump_steps`` of trg_lfsr_jump, ``steps_per_word``, ``cover_table``,
+       ``last_table`` and ``shift_table`` of trg_pilot_est_slope,
+       ``later_slot`` and ``later_entry`` of trg_slip_decide
+     - ``COVERAGE_CONSTANT`` in ``dv/coverage.mk``
+     - They fill constant tables at elaboration or take only loop indices,
+       so Verilator folds them and no simulation executes their lines. The
+       make rule looks up each function's lines by name at every build and
+       fails when one is gone, so the exclusion follows edits.
+
+``make test`` followed by ``make coverage`` gave these figures at
+LANES = 16, over the 122 passing runs of the regression (the four known
+failures are not counted).
+
+.. list-table:: Code coverage of ``rtl/``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - trg_ingress
+     - 36 of 36 (100.0 %)
+     - 50 of 50 (100.0 %)
+   * - trg_pilot_est
+     - 56 of 60 (93.3 %)
+     - 37 of 40 (92.5 %)
+   * - trg_fo_track
+     - 23 of 23 (100.0 %)
+     - 41 of 44 (93.2 %)
+   * - trg_interp
+     - 57 of 57 (100.0 %)
+     - 55 of 57 (96.5 %)
+   * - trg_bps
+     - 87 of 87 (100.0 %)
+     - 81 of 84 (96.4 %)
+   * - trg_slip
+     - 76 of 77 (98.7 %)
+     - 98 of 103 (95.1 %)
+   * - trg_comp
+     - 37 of 38 (97.4 %)
+     - 20 of 22 (90.9 %)
+   * - trg_csr
+     - 33 of 33 (100.0 %)
+     - 109 of 111 (98.2 %)
+   * - shared (trg_sincos, trg_valid_delay)
+     - 5 of 5 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - Total
+     - 410 of 416 (98.6 %)
+     - 499 of 519 (96.1 %)
+
+The 26 points not reached fall into these groups:
+
+- Logic for more than one pilot slot per word, more than one 16-lane group
+  or delay lines longer than one stage, which LANES = 16 does not build into
+  use: 12 points in trg_pilot_est, trg_pilot_est_slope, trg_slip_decide,
+  trg_slip_carry, trg_delay (in the power path of trg_comp) and
+  trg_valid_delay (in trg_slip). Only a larger model reaches them.
+- An ``if`` arm that leaves a function by ``return``, which Verilator 5.052
+  never counts even when it runs: 9 points in the saturation of
+  ``round_sat`` (trg_comp_group, trg_interp_group), ``reduce``
+  (trg_bps_lane) and ``clamp_init`` (trg_fo_loop), and the zero coefficient
+  of ``product`` (trg_bps_lane). In ``full_scale`` the model saturates coarse
+  components and 8-bit components several thousand times each, and
+  ``commit_fields`` and ``full_scale`` commit increments beyond FMAX, but the
+  figure cannot show it.
+- The saturation of the 32-bit counters (trg_csr) and of the lock-window
+  power sums (trg_csr_lock).
+- A reinitialization request for a word that the loop has already run
+  (trg_fo_loop), which the timing of the lock state machine rules out.
+- The clamp of the pilot magnitude (trg_pilot_est) and the choice of the
+  carried peak over the pilot's own peak in the slip scan (trg_slip_scan),
+  which no test reaches.
+
+Cost
+~~~~
+
+Coverage is always on in the LANES = 16 model because a second model would
+cost more. The figures below were measured side by side on the shared 8-core
+machine at a load of about 25.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Without coverage
+     - With coverage
+   * - Build of the LANES = 16 model, CPU time (wall time at two jobs)
+     - 652 s (20 min 55 s)
+     - 621 s (20 min 37 s)
+   * - Regression, 124 runs, simulation CPU time summed from the logs
+     - 361 s
+     - 435 s (+20 %)
+
+The build costs the same within the noise of the machine, and the
+regression gains about 74 CPU seconds, about 10 s of wall time on 8 cores.
+A second model would add a whole build and a second regression run.
+``make coverage`` itself takes about 3 s.
+

@@ -56,7 +56,7 @@ scripts with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` at LANES = 16 and 4, slang at 256, 16 and 4 |
 | `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256` runs the main list at full size, with the labels sized for it) |
-| `make coverage` | Functional coverage of the last `make test`, from the `COVER` line of every passing test |
+| `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes; fails on a missed bin or under 90 % |
 | `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 16 and 4 |
 | `make formal` | SymbiYosys proofs at LANES = 4: delay lines, stream order, commit rule |
 | `make sim TEST=name SEED=n` | One test on the LANES = 16 model (`SIM_LANES` selects another) |
@@ -89,7 +89,8 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | Slack at the slow corner before placement | positive | +330 to +840 ps, every unit but trg_bps, at LANES = 16 (trg_fo_track at 64) | `make synth` (runs in `doc/physical.rst`) |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
-| Functional coverage | every bin | all 144 BPS combinations; 33 of 35 configuration bins (the reserved estimation-mode and spacing codes were not seen on framed words of a passing test) | `make coverage` |
+| Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in `doc/verification.rst` | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
 | Mutants of the tested units | every row killed or settled | 46 rows: 41 killed, 2 waived as equivalent, 3 known survivors (M15, M17, M32); M01, M20 and M24 are now killed by the slip tests | `make mutants` |
 
 ## Known issues
