@@ -538,13 +538,15 @@ The 26 points not reached fall into these groups:
   ``round_sat`` (trg_comp_group, trg_interp_group), ``reduce``
   (trg_bps_lane) and ``clamp_init`` (trg_fo_loop), and the zero coefficient
   of ``product`` (trg_bps_lane). In ``full_scale`` the model saturates coarse
-  components and 8-bit components several thousand times each, and
+  components and 8-bit components several thousand times each (counted once
+  with a temporary count in the model's saturation routine), and
   ``commit_fields`` and ``full_scale`` commit increments beyond FMAX, but the
   figure cannot show it.
 - The saturation of the 32-bit counters (trg_csr) and of the lock-window
   power sums (trg_csr_lock).
 - A reinitialization request for a word that the loop has already run
-  (trg_fo_loop), which the timing of the lock state machine rules out.
+  (trg_fo_loop), which the timing of the lock state machine is meant to rule
+  out (not proved).
 - The clamp of the pilot magnitude (trg_pilot_est) and the choice of the
   carried peak over the pilot's own peak in the slip scan (trg_slip_scan),
   which no test reaches.
@@ -565,12 +567,15 @@ machine at a load of about 25.
    * - Build of the LANES = 16 model, CPU time (wall time at two jobs)
      - 652 s (20 min 55 s)
      - 621 s (20 min 37 s)
-   * - Regression, 124 runs, simulation CPU time summed from the logs
+   * - Regression before the two tests above (124 runs), simulation CPU
+       time summed from the logs
      - 361 s
      - 435 s (+20 %)
 
 The build costs the same within the noise of the machine, and the
 regression gains about 74 CPU seconds, about 10 s of wall time on 8 cores.
+The mutant models are built by the same rule and carry coverage too, so they
+keep sharing the compiler cache with the regression model.
 A second model would add a whole build and a second regression run.
 ``make coverage`` itself takes about 3 s.
 
