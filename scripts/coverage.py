@@ -87,8 +87,11 @@ def code_coverage(dats, folder, top, minimum):
     merged = os.path.join(folder, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
-    result = subprocess.run(["verilator_coverage", "--write", merged] + dats,
-                            capture_output=True, text=True)
+    try:
+        result = subprocess.run(["verilator_coverage", "--write", merged] + dats,
+                                capture_output=True, text=True)
+    except OSError as error:
+        raise LogError(f"verilator_coverage cannot run: {error.strerror}")
     if result.returncode != 0 or not os.path.isfile(merged):
         raise LogError(f"verilator_coverage failed: {result.stdout}{result.stderr}".strip())
     points = [(k, n) for k, n in read_points(merged) if k["f"].startswith("rtl/")]
