@@ -82,6 +82,8 @@ DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))
 # tests that fail today and are listed in the README as known issues; they run
 # and report, but do not fail the regression
 DV_KNOWN = dv/known_failures.txt
+# runs whose label matches this extended regular expression
+DV_SELECT ?= .
 
 .PHONY: build-256 build-16 test rsnr
 
@@ -130,7 +132,7 @@ dv_run = $(word 2,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=
 test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
 	@rm -f $(BUILD)/logs/*.dat
 	@printf '%s\n' $(foreach run,$(DV_RUNS),'$(call dv_run,$(subst :, ,$(subst $(comma), ,$(run))))') | \
-		python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
+		grep -E '^[^ ]*($(DV_SELECT))' | python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
 		--jobs $(DV_JOBS) --seconds $(DV_SECONDS)
 
 rsnr: $(BUILD)/l256/Vtb
