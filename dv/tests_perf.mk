@@ -7,6 +7,8 @@ DV_TESTS_PERF = \
 	loop_step_s128_blind:loop_step:203:+SPACING=128,+EST=2,+WORDS=10000 \
 	loop_step_s64_pilot:loop_step:204:+SPACING=64,+EST=0,+OFFSET=40,+WORDS=10000 \
 	loop_step_s128_pilot:loop_step:205:+SPACING=128,+EST=0,+WORDS=10000 \
+	loop_step_s32_pb:loop_step:212:+SPACING=32,+EST=1,+WORDS=10000 \
+	loop_step_s128_pb:loop_step:213:+SPACING=128,+EST=1,+WORDS=10000 \
 	loop_ramp_s32_pilot:loop_ramp:206:+SPACING=32,+EST=0,+WORDS=10000 \
 	loop_ramp_s128_blind:loop_ramp:207:+SPACING=128,+EST=2,+WORDS=10000 \
 	loop_restart_s64:loop_restart:208:+SPACING=64,+WORDS=10000 \
@@ -50,5 +52,5 @@ DV_TESTS_PERF_16 = \
 # needs the symbols of 200 full words for a BER figure. These run only on the
 # LANES = 256 model; the QPSK runs have twins above.
 DV_SIZED_256_PERF = loop_step_s32_pilot loop_step_s64_pb loop_step_s128_blind \
-	loop_step_s64_pilot loop_step_s128_pilot loop_ramp_s32_pilot loop_ramp_s128_blind \
+	loop_step_s64_pilot loop_step_s128_pilot loop_step_s32_pb loop_step_s128_pb loop_ramp_s32_pilot loop_ramp_s128_blind \
 	loop_restart_s64 loop_restart_s32_pb awgn_qpsk_pilot awgn_qpsk_pb awgn_qpsk_blind
