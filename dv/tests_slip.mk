@@ -11,3 +11,6 @@ DV_TESTS_SLIP_16 = \
 	slip_counted:slip_counted:214: \
 	slip_floor_words:slip_floor_words:215: \
 	slip_floor_edge:slip_floor_edge:216:
+
+# fine phase steps of exactly pi/4
+DV_TESTS_SLIP_16 += slip_step_edge:slip_step_edge:217:+WORDS=512

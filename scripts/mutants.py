@@ -16,6 +16,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants_units.txt")
+# wall-clock limit of one test run, far above the cycle watchdog of every test
+SECONDS = 900
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\tnote"
 
 # fixed operator list, tried in order; the first that applies to a line is used
@@ -144,36 +146,115 @@ def draw(count, test):
             next_id += 1
 
 
+# A row is found by its text, so that edits elsewhere in the file do not lose
+# it. Where the text occurs more than once the occurrence nearest to the
+# recorded line is taken.
+def locate(row, lines):
+    code = [l.split("//")[0].strip() for l in lines]
+    hits = [i for i, c in enumerate(code) if c == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+
+
+# Rows of one lane count share one model where their line allows it: the
+# copy holds every such fault behind a test of trg_mutant_pkg::active, which
+# the plusarg +MUTANT=n sets, and each row runs its test with its own number.
+# Statements, if conditions and continuous assignments qualify; any other
+# line, or one that the copy does not elaborate with, builds a model of its own.
+SELECT_PKG = """package trg_mutant_pkg;
+  function automatic int requested();
+    int id;
+    if (!$value$plusargs("MUTANT=%d", id)) id = 0;
+    return id;
+  endfunction
+  int active = requested();
+endpackage
+"""
+
+
+def condition(code):
+    match = re.match(r"((?:end\s+)?(?:else\s+)?if\s*)\(", code)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth == 0:
+            return match.group(1), code[match.end():index], code[index + 1:]
+    return None
+
+
+def selectable(old, new, number):
+    on = f"(trg_mutant_pkg::active == {number})"
+    old_if, new_if = condition(old), condition(new)
+    if old_if and new_if and old_if[0] == new_if[0] and old_if[2] == new_if[2]:
+        head, cond_old, rest = old_if
+        cond_new = new_if[1]
+        return f"{head}(({on} && ({cond_new})) || (!{on} && ({cond_old}))){rest}"
+    pattern = re.compile(r"assign\s+([^=]+?)\s*=(?!=)\s*(.*);$")
+    old_assign, new_assign = pattern.match(old), pattern.match(new)
+    if old_assign and new_assign and old_assign.group(1) == new_assign.group(1):
+        return f"assign {old_assign.group(1)} = {on} ? ({new_assign.group(2)}) : ({old_assign.group(2)});"
+    statement = re.compile(r"(return\b|if\s*\(|(?!(assign|localparam|parameter|logic|wire|"
+                           r"typedef|for|case|default)\b)[\w{][^;]*?(<=|(?<![=!<>])=(?!=))).*;$")
+    words = re.compile(r"\b(begin|end|endcase|case|fork|join)\b")
+    label = re.compile(r"^[\w']+\s*:(?!:)")
+    for code in (old, new):
+        if not statement.match(code.removeprefix("else ")) or words.search(code) or label.match(code):
+            return None
+    if old.startswith("else ") and not old.startswith("else if") and new.startswith("else "):
+        return f"else if ({on}) begin {new[5:]} end else begin {old[5:]} end"
+    if old.startswith("else") or new.startswith("else"):
+        return None
+    return f"if ({on}) begin {new} end else begin {old} end"
+
+
 def apply(row, archive, work):
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+    extract(archive, work)
     target = os.path.join(work, row["file"])
     if not os.path.isfile(target):
-        return False
+        return None
     with open(target) as f:
         lines = f.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+    index = locate(row, lines)
+    if index is None:
+        return None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as f:
         f.write("\n".join(lines))
-    return True
+    return index + 1
 
 
-def sim_target(row, work, cache):
+# test field: test[:seed[:lanes[:plusargs]]], plusargs separated by commas
+def test_of(row):
     fields = row["test"].split(":")
-    test = fields[0]
-    seed = fields[1] if len(fields) > 1 else "1"
-    lanes = fields[2] if len(fields) > 2 else "16"
-    return (f"\t+-$(MAKE) -C {work} -s sim TEST={test} SEED={seed} SIM_LANES={lanes} "
-            f"BUILD={work}/build DV_CACHE_DIR={cache} > {work}.out 2>&1\n")
+    return (fields[0], fields[1] if len(fields) > 1 else "1",
+            int(fields[2]) if len(fields) > 2 else 16,
+            " ".join(fields[3].split(",")) if len(fields) > 3 else "+WORDS=512")
 
 
-def verdict(row, work):
+def sim_line(test, work, cache, out):
+    name, seed, lanes, args = test
+    return (f"\t+-$(MAKE) -C {work} -s sim TEST={name} SEED={seed} SIM_LANES={lanes} "
+            f"SIM_ARGS='{args}' SIM_SECONDS={SECONDS} BUILD={work}/build DV_CACHE_DIR={cache} "
+            f"> {out} 2>&1\n")
+
+
+# an equivalence proof by eqy of the unmutated and the mutated tree, with the
+# configuration dv/equiv/NAME.eqy named by the test field eqy:NAME
+def eqy_line(row, base, work):
+    name = row["test"].split(":", 1)[1]
+    with open(os.path.join(base, "dv", "equiv", name + ".eqy")) as f:
+        config = f.read().replace("GOLD", base).replace("GATE", work)
+    with open(work + ".eqy", "w") as f:
+        f.write(config)
+    return f"\t-cd {os.path.dirname(work)} && eqy -f -d {work}.eqy.d {work}.eqy > {work}.out 2>&1\n"
+
+
+def verdict(out):
     try:
-        with open(work + ".out") as f:
+        with open(out) as f:
             lines = f.read().splitlines()
     except OSError:
         return "build error"
@@ -190,43 +271,188 @@ def verdict(row, work):
     return "killed"
 
 
-def lanes_of(row):
-    fields = row["test"].split(":")
-    return int(fields[2]) if len(fields) > 2 else 16
+def run_make(makefile, build, jobs):
+    command = ["make", "-s", "-f", makefile]
+    if "jobserver" not in os.environ.get("MAKEFLAGS", ""):
+        command.append(f"-j{jobs}")
+    subprocess.run(command, cwd=build, check=False)
 
 
-# Every mutant builds and runs under one make, so that all their C++ compiles
-# share one job server and the compiler cache of the regression models.
+def extract(archive, work):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+
+
+def run_line(label, model, test, out, extra=""):
+    name, seed, lanes, args = test
+    return (f"\t@echo '{label} {model}/build/l{lanes}/Vtb +TEST={name} +SEED={seed} {args} "
+            f"{extra}' | python3 {model}/scripts/verdict.py {model}/logs --jobs 1 "
+            f"--seconds {SECONDS} > {out} 2>&1 || true\n")
+
+
+def build_line(model, lanes, cache):
+    return (f"\t+-$(MAKE) -C {model} -s {model}/build/l{lanes}/Vtb BUILD={model}/build "
+            f"DV_CACHE_DIR={cache} > {model}/l{lanes}.out 2>&1\n")
+
+
+def write_make(path, targets):
+    with open(path, "w") as f:
+        names = [name for name, _, _ in targets if name.startswith(("run", "M"))]
+        f.write("all: " + " ".join(names) + "\n.PHONY: all " + " ".join(names) + "\n")
+        for name, depends, recipe in targets:
+            f.write(f"{name}: {' '.join(depends)}\n{recipe}")
+
+
+# The shared copy of one lane count: the faults of its rows behind the
+# selector, checked by a lint run. A row whose line the lint rejects goes
+# back to a model of its own.
+def shared_copy(group, archive, work, lanes):
+    extract(archive, work)
+    with open(os.path.join(work, "rtl", "trg_mutant_pkg.sv"), "w") as f:
+        f.write(SELECT_PKG)
+    filelist = os.path.join(work, "rtl", "trg_top.f")
+    with open(filelist) as f:
+        files = f.read()
+    with open(filelist, "w") as f:
+        f.write("rtl/trg_mutant_pkg.sv\n" + files)
+    originals = {}
+    for row, line in group:
+        with open(os.path.join(work, row["file"])) as f:
+            originals[row["file"]] = f.read().split("\n")
+    kept = list(group)
+    for _ in range(4):
+        texts = {path: list(text) for path, text in originals.items()}
+        for row, line in kept:
+            text = texts[row["file"]][line - 1]
+            code = text.split("//")[0]
+            indent = code[:len(code) - len(code.lstrip())]
+            texts[row["file"]][line - 1] = indent + selectable(row["old"], row["new"],
+                                                               int(row["id"][1:]))
+        for path, text in texts.items():
+            with open(os.path.join(work, path), "w") as f:
+                f.write("\n".join(text))
+        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                               "--top-module", "trg_top", f"-GLANES={lanes}", "-f", "rtl/trg_top.f"],
+                              cwd=work, capture_output=True, text=True)
+        if lint.returncode == 0:
+            return kept
+        errors = set(re.findall(r"%Error[^:]*: (rtl/[\w.]+):(\d+):", lint.stderr))
+        rejected = [(row, line) for row, line in kept if (row["file"], str(line)) in errors]
+        if not rejected:
+            return []
+        kept = [item for item in kept if item not in rejected]
+    return []
+
+
+# The tests first run on an unmutated copy, because a test that fails there
+# kills nothing, and on each shared copy with no fault selected. Then every
+# row runs: on its shared model with its number, or on a model of its own, or
+# as an equivalence proof. Builds and runs are make targets under one job
+# server, largest models first.
 def run_rows(rows, build, cache, jobs):
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
                              check=True).stdout
+    base = os.path.join(build, "base")
+    extract(archive, base)
     verdicts = {}
-    targets = []
-    # largest models first, because they set the length of the run
-    for row in sorted(rows, key=lanes_of, reverse=True):
-        work = os.path.join(build, row["id"])
+    lines = {}
+    own = []
+    proofs = []
+    groups = {}
+    for row in rows:
         if row["test"] in ("", "none"):
             verdicts[row["id"]] = "no test"
-        elif not apply(row, archive, work):
+            continue
+        path = os.path.join(base, row["file"])
+        line = None
+        if os.path.isfile(path):
+            with open(path) as f:
+                index = locate(row, f.read().split("\n"))
+            line = None if index is None else index + 1
+        if line is None:
             verdicts[row["id"]] = "line gone"
-            shutil.rmtree(work, ignore_errors=True)
+            continue
+        lines[row["id"]] = line
+        if row["test"].startswith("eqy:"):
+            proofs.append(row)
+        elif selectable(row["old"], row["new"], int(row["id"][1:])):
+            groups.setdefault(test_of(row)[2], []).append((row, line))
         else:
-            targets.append((row, work))
-    if targets:
-        makefile = os.path.join(build, "mutants.mk")
-        with open(makefile, "w") as f:
-            f.write("all: " + " ".join(row["id"] for row, _ in targets) + "\n")
-            f.write(".PHONY: all " + " ".join(row["id"] for row, _ in targets) + "\n")
-            for row, work in targets:
-                f.write(f"{row['id']}:\n" + sim_target(row, work, cache))
-        command = ["make", "-s", "-f", makefile]
-        if "jobserver" not in os.environ.get("MAKEFLAGS", ""):
-            command.append(f"-j{jobs}")
-        subprocess.run(command, cwd=build, check=False)
-    for row, work in targets:
-        verdicts[row["id"]] = verdict(row, work)
-        shutil.rmtree(work, ignore_errors=True)
-    return [verdicts[row["id"]] for row in rows]
+            own.append(row)
+
+    shared = {}
+    for lanes, group in groups.items():
+        work = os.path.join(build, f"shared{lanes}")
+        kept = shared_copy(group, archive, work, lanes) if len(group) > 1 else []
+        if kept:
+            shared[lanes] = (work, [row for row, _ in kept])
+        own += [row for row, line in group if (row, line) not in kept]
+
+    tests = {test_of(row) for row in own}
+    tests |= {test_of(row) for _, members in shared.values() for row in members}
+    tests = sorted(tests, key=lambda t: -t[2])
+    checks = {}
+    targets = [(f"base{lanes}", [], build_line(base, lanes, cache))
+               for lanes in sorted({t[2] for t in tests}, reverse=True)]
+    for lanes, (work, members) in shared.items():
+        targets.append((f"shared{lanes}", [], build_line(work, lanes, cache)))
+    for k, test in enumerate(tests):
+        checks[test] = [f"{build}/run-base{k}.out"]
+        targets.append((f"run-base{k}", [f"base{test[2]}"],
+                        run_line(f"base{k}", base, test, checks[test][0])))
+    for lanes, (work, members) in shared.items():
+        for k, test in enumerate(sorted({test_of(row) for row in members})):
+            checks[test].append(f"{build}/run-shared{lanes}-{k}.out")
+            targets.append((f"run-shared{lanes}-{k}", [f"shared{lanes}"],
+                            run_line(f"shared{lanes}-{k}", work, test, checks[test][-1],
+                                     "+MUTANT=0")))
+    write_make(os.path.join(build, "base.mk"), targets)
+    run_make(os.path.join(build, "base.mk"), build, jobs)
+    unmutated = {test: [verdict(out) for out in outs] for test, outs in checks.items()}
+
+    # a shared model that fails a test with no fault selected runs that test's
+    # rows on models of their own
+    for lanes, (work, members) in shared.items():
+        for row in list(members):
+            results = unmutated[test_of(row)]
+            if len(results) > 1 and results[0] == "survived" and results[1] != "survived":
+                members.remove(row)
+                own.append(row)
+
+    targets = []
+    for row in sorted(own, key=lambda r: -test_of(r)[2]):
+        work = os.path.join(build, row["id"])
+        apply(row, archive, work)
+        targets.append((row["id"], [], sim_line(test_of(row), work, cache, work + ".out")))
+    for lanes, (work, members) in shared.items():
+        for row in members:
+            out = os.path.join(build, row["id"] + ".out")
+            targets.append((row["id"], [], run_line(row["id"], work, test_of(row), out,
+                                                    f"+MUTANT={int(row['id'][1:])}")))
+    for row in proofs:
+        work = os.path.join(build, row["id"])
+        apply(row, archive, work)
+        targets.append((row["id"], [], eqy_line(row, base, work)))
+    write_make(os.path.join(build, "mutants.mk"), targets)
+    run_make(os.path.join(build, "mutants.mk"), build, jobs)
+
+    for row in proofs:
+        with open(os.path.join(build, row["id"] + ".out"), errors="replace") as f:
+            done = [l for l in f.read().splitlines() if " DONE " in l]
+        proved = bool(done) and "DONE (PASS" in done[-1]
+        verdicts[row["id"]] = "proved equivalent" if proved else "not proved equivalent"
+    for row in own + [row for _, members in shared.values() for row in members]:
+        result = unmutated[test_of(row)][0]
+        if result != "survived":
+            verdicts[row["id"]] = f"test fails unmutated ({result})"
+        else:
+            verdicts[row["id"]] = verdict(os.path.join(build, row["id"] + ".out"))
+    for name in os.listdir(build):
+        path = os.path.join(build, name)
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+    return [(verdicts[row["id"]], lines.get(row["id"])) for row in rows]
 
 
 def run(build, cache, jobs, only):
@@ -237,21 +463,30 @@ def run(build, cache, jobs, only):
         print("no mutant rows for the listed units")
         return 1
     os.makedirs(build, exist_ok=True)
-    settled = [r for r in rows if r["status"] in ("waived", "equivalent")]
+    settled = [r for r in rows if r["status"] == "waived"]
     for row in settled:
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['status']}: {row['note']}")
     rows = [r for r in rows if r not in settled]
+    if len(settled) > 2:
+        print(f"{len(settled)} rows waived, at most two are allowed")
+        return 1
     survivors = []
     known = []
-    verdicts = run_rows(rows, build, cache, jobs)
-    for row, verdict in zip(rows, verdicts):
-        if verdict != "killed" and row["status"] == "known":
+    results = run_rows(rows, build, cache, jobs)
+    for row, (verdict, line) in zip(rows, results):
+        if verdict in ("killed", "proved equivalent"):
+            pass
+        elif row["status"] == "known":
             verdict += " (known issue)"
             known.append(row["id"])
-        elif verdict != "killed":
+        else:
             survivors.append(row["id"])
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {verdict}")
-    print(f"mutants: {len(settled)} settled, {len(known)} known survivors")
+        where = f"{row['file']}:{line or row['line']}"
+        if line and line != int(row["line"]):
+            where += f" (table {row['line']})"
+        print(f"{row['id']} {row['unit']} {where} {row['test']} {verdict}")
+    proved = sum(1 for verdict, _ in results if verdict == "proved equivalent")
+    print(f"mutants: {len(settled)} waived, {proved} proved equivalent, {len(known)} known survivors")
     print(f"{len(rows) - len(survivors) - len(known)} passed, {len(survivors)} failed")
     return 1 if survivors else 0
 

@@ -60,6 +60,7 @@ module tb_top;
 
   initial begin
     trg_slip_test slip_test;
+    trg_slip_edge_test edge_test;
     trg_figure_test perf_test;
     trg_lock_test lock_test;
     string   name;
@@ -76,7 +77,10 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "format";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("RUN %s seed %0d lanes %0d latency %0d", name, seed, LANES, LATENCY);
-    if (trg_slip_test::handles(name)) begin
+    if (trg_slip_edge_test::handles(name)) begin
+      edge_test = new(bus, LANES, LATENCY, name, seed);
+      test = edge_test;
+    end else if (trg_slip_test::handles(name)) begin
       slip_test = new(bus, LANES, LATENCY, name, seed);
       test = slip_test;
     end else if (trg_lock_test::handles(name)) begin

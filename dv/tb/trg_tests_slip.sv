@@ -222,4 +222,65 @@ package trg_tests_slip_pkg;
     endtask
   endclass
 
+  // fine phase steps of exactly pi/4, which are no quarter turn
+  class trg_slip_edge_test extends trg_slip_test;
+    function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
+      super.new(vif, lanes, latency, name, seed);
+    endfunction
+
+    static function bit handles(string name);
+      return name == "slip_step_edge";
+    endfunction
+
+    // Blind QPSK without noise and with the loop off, the carrier taking
+    // -pi/8 and +pi/8 in turn. Each step lies on a block boundary halfway
+    // between two pilots, so the block decision moves by exactly pi/4, up at
+    // one step and down at the next. No symbol may turn and no slip may be
+    // reported.
+    task test_slip_step_edge();
+      longint next_step;
+      int     steps;
+      est_mode    = EST_BLIND;
+      format      = FORMAT_QPSK;
+      phases      = 16;
+      sliding     = 1'b0;
+      window      = 16;
+      joint       = 1'b0;
+      spacing     = 64;
+      offset      = 0;
+      loop_enable = 1'b0;
+      trg_channel_set_noise(channel, 200.0);
+      trg_channel_set_phase(channel, 0.0, 0.0, -PI / 8);
+      notes.push_back(mode_text());
+      next_step = spacing / 2;
+      start_slip();
+      while (stream.words < scale) begin
+        while (word_of(next_step) <= stream.words + 3) begin
+          trg_channel_set_step(channel, next_step, steps % 2 ? -PI / 4 : PI / 4);
+          steps++;
+          next_step += spacing;
+        end
+        run_words(1);
+      end
+      drain();
+      notes.push_back($sformatf("%0d steps, %0d and %0d slip flags", steps, slip_words[0].size(),
+                                slip_words[1].size()));
+      if (slip_words[0].size() + slip_words[1].size() != 0) fail("slip reported on a step of pi/4");
+      check_ber_zero();
+    endtask
+
+    virtual task run_extra(output bit known);
+      if (name != "slip_step_edge") begin
+        super.run_extra(known);
+        return;
+      end
+      known = 1'b1;
+      fork
+        watch_ports();
+      join_none
+      budget = 100 * longint'(scale) + 100000;
+      test_slip_step_edge();
+    endtask
+  endclass
+
 endpackage
