@@ -298,7 +298,7 @@ def build_line(model, lanes, cache):
 
 def write_make(path, targets):
     with open(path, "w") as f:
-        names = [name for name, _, _ in targets if name.startswith(("run", "M"))]
+        names = [name for name, _, _ in targets]
         f.write("all: " + " ".join(names) + "\n.PHONY: all " + " ".join(names) + "\n")
         for name, depends, recipe in targets:
             f.write(f"{name}: {' '.join(depends)}\n{recipe}")
