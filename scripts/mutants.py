@@ -353,6 +353,9 @@ def shared_copy(group, archive, work, lanes):
 def run_rows(rows, build, cache, jobs):
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
                              check=True).stdout
+    for name in os.listdir(build):
+        if name.endswith(".out"):
+            os.remove(os.path.join(build, name))
     base = os.path.join(build, "base")
     extract(archive, base)
     verdicts = {}
