@@ -85,11 +85,70 @@ logic, each fault taken from the fixed operator list of
 ``scripts/mutants.py``. Rows M31 to M46 were chosen by hand in trg_slip and
 trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
 exclusion, joint and per-polarization sums, carries across words, slip
-location, the confirmation rule and the floor). Each row gives the
-old and new text and the test that must catch it. A mutant is applied to a
-copy of the committed tree and counts as killed only when the test reports a
-failure; a build error, a crash or a wall-clock time-out is no kill. The rows
-of the units listed in ``dv/mutants_units.txt`` run in CI.
+location, the confirmation rule and the floor). Each row gives the old and
+new text of one line and the test that must catch it, written
+``test:seed`` with an optional lane count (16 unless given) and plusargs
+(``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
+the committed tree, never a switch in the product. The rows of the units
+listed in ``dv/mutants_units.txt`` run in CI.
+
+A row is found by its old text rather than by its line number, so edits
+elsewhere in the file do not lose it. Where the text occurs more than once,
+the occurrence nearest to the recorded line is taken, and the run prints the
+line it used. A row leaves the table only when its text is gone, and later
+draws only add rows.
+
+``make mutants`` runs in three steps:
+
+1. Every test named by a row runs on an unmutated copy. A test that fails
+   there kills nothing, and its row is reported as a survivor.
+2. Rows of one lane count whose line is a statement, an ``if`` condition or
+   a continuous assignment share one model. Its copy holds each such fault
+   behind a compare of the package variable ``trg_mutant_pkg::active`` with
+   the row number, set by the plusarg ``+MUTANT=n``, and must pass every
+   test with ``+MUTANT=0``. A line that the copy does not lint with goes
+   back to a model of its own.
+3. Each row then runs its test, on the shared model with its own number or
+   on a model of its own (a parameter override, a structure field or one
+   line of a longer expression cannot be selected at run time). Rows with
+   the status ``equivalent`` are proved instead by eqy against the
+   unmutated tree.
+
+A mutant counts as killed only when its test reports a failure, which
+includes the cycle watchdog of the testbench and every assertion. A build
+error, a crash or a wall-clock time-out is no kill. At most two rows may be
+waived, and the run fails when more are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Settled without a kill
+   * - M09
+     - Waived as equivalent. The run flag computed in the last loop
+       iteration is never read.
+   * - M11
+     - Waived as equivalent. The signal has no load and only marks fields
+       as read for lint.
+   * - M15
+     - Proved equivalent by eqy (``dv/equiv/trg_fo_loop.eqy``) at
+       LANES = 16, with trg_fo_loop inside the harness
+       ``dv/equiv/trg_fo_loop_env.sv``. The harness numbers the slope words
+       in order and lets a reinitialization name any word from the next one
+       that the loop has not taken back to K_LOCK words before it. That
+       covers every request of the lock machine, which sits after the loop
+       and less than K_LOCK words behind it, and the fault changes only
+       requests outside that range. The same configuration at LANES = 256
+       also passed when run by hand.
+
+Every build and run of the step is a target of one make under one job
+server (``MUTANT_JOBS`` wide), largest models first. The unmutated
+LANES = 16 model is built from the same sources and flags as the regression
+model of ``make test``, so after that target it comes from the compiler
+cache. The cache helps a mutant with a model of its own only when the fault
+leaves every class header unchanged, because Verilator includes every class
+header in every generated file.
 
 Test plan
 ---------
@@ -183,6 +242,11 @@ Test plan
    * - ``slip_counted``, ``slip_floor_words``, ``slip_floor_edge``
      - A slip counted while locked, and pilot magnitudes at, below and above
        the floor deciding a slip.
+   * - ``slip_step_edge``
+     - Blind QPSK without noise, the carrier stepping between -pi/8 and
+       +pi/8 on block boundaries halfway between pilots, so the fine index
+       rises and falls by exactly pi/4. No quarter turn and no slip may be
+       reported, and no bit may be in error.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits.
