@@ -39,10 +39,12 @@ $(RTL_SRC): ;
 tables:
 	python3 scripts/gen_tables.py rtl/trg_tables_pkg.sv
 
-# the mutant builds share one job server, MUTANT_JOBS wide unless make -j gives one
+# the mutant builds share one job server, MUTANT_JOBS wide unless make -j gives
+# one; MUTANT_ROWS names a subset of rows (M05,M17), all rows if empty
+MUTANT_ROWS ?=
 mutants:
 	+python3 scripts/mutants.py run --build $(abspath $(BUILD))/mutants --cache $(DV_CACHE_DIR) \
-	  --jobs $(MUTANT_JOBS)
+	  --jobs $(MUTANT_JOBS) --rows "$(MUTANT_ROWS)"
 
 sim: $(BUILD)/l$(SIM_LANES)/Vtb
 	@echo '$(TEST) $(BUILD)/l$(SIM_LANES)/Vtb +TEST=$(TEST) +SEED=$(SEED) $(SIM_ARGS)' | \

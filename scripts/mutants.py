@@ -4,7 +4,9 @@
 draw N    appends N rows to dv/mutants.tsv: lines drawn once with shuf,
           half in control logic, each fault taken from OPERATORS
 run       applies every row of the units listed in dv/mutants_units.txt to
-          a copy of the tree and runs the row's test against it
+          a copy of the tree, alone or with other rows behind a run-time
+          selector, and runs the row's test against it; a row with the
+          status equivalent is proved by eqy instead
 """
 import argparse
 import os

@@ -47,8 +47,8 @@ for the proofs. Software uses `include/trg_cpe_regs.h`.
 
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
 `make test`, `make test-unit`, `make formal` and `make mutants`.
-Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with Yices and
-Python 3 are needed; `make synth` and `make pnr` need the OpenROAD flow
+Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with Yices,
+eqy and Python 3 are needed; `make synth` and `make pnr` need the OpenROAD flow
 scripts with the ASAP7 platform.
 
 | Target | What it does |
@@ -90,7 +90,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 144 BPS combinations; 33 of 35 configuration bins (the reserved estimation-mode and spacing codes were not seen on framed words of a passing test) | `make coverage` |
-| Mutants of the tested units | every row killed or settled | 46 rows: 41 killed, 2 waived as equivalent, 3 known survivors (M15, M17, M32); M01, M20 and M24 are now killed by the slip tests | `make mutants` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 46 rows: 43 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32 | `make mutants`, run in parts (known issues); M17 by hand with the same commands |
 
 ## Known issues
 
@@ -143,17 +143,35 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   slip, or let a real one outlive one pilot, as the confirmation rule allows.
   A single bad pilot decides alone when the next pilot fails the floor or is
   cut off by a gap.
-- Mutant M15 survives every test (suspected equivalent, not shown). M17 is
-  equivalent at LANES = 16, where the only 16-lane group starts at lane 0;
-  it was killed on the LANES = 256 model, which is not built now. M32 (a
-  fine-index rise of exactly pi/4 counted as a quarter turn in blind mode)
-  survives because no test drives such a rise between two pilots.
+- M15 is settled by an eqy proof under a harness that allows every
+  reinitialization request the lock machine can make (see the verification
+  chapter), not by a test. The simulation assertion `a_reinit_window` checks
+  a wider window than that harness assumes.
+- M17 needs a model with more than one 16-lane group, so it runs at
+  LANES = 32 and costs two LANES = 32 builds (the unmutated check and the
+  mutant) of about 18 CPU minutes each.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
 - `.ci/run` took 38 minutes on 8 cores (with a layout run beside it on two
-  of them), against an aim of ten minutes: `make test` 4 minutes,
-  `make test-unit` 2, lint, elaboration and proofs beside them, and
-  `make mutants` 32. Each mutant is a LANES = 16 model of its own; the first
-  batch of mutant builds found almost nothing in the compiler cache although
-  165 of 166 generated C++ files equal those of the regression model, and
-  the cache hit about half of all compiles by the end of the run.
+  of them) before the mutant step shared its models, 32 of them in
+  `make mutants`, against an aim of half an hour. `.ci/run` has not been
+  timed since. Parts of `make mutants` timed on the shared 8-core machine
+  at a load of 25 to 35 (other builds and a LANES = 256 Verilator build
+  beside them), with `/usr/bin/time`:
+
+  | Part | Wall | CPU | Peak memory |
+  |---|---|---|---|
+  | One row on a LANES = 16 model of its own, as every row ran before (M32), 2 build jobs | 18.2 min | 620 s | 0.9 GB |
+  | 38 rows on one shared LANES = 16 model, with the unmutated and `+MUTANT=0` checks, both models built without cache, `MUTANT_JOBS=4` | 26.4 min | 1,352 s | 0.9 GB |
+  | M16, M20, M24 and M33 on models of their own, `MUTANT_JOBS=4` | 14.2 min | 959 s | 0.9 GB |
+  | M15 proof by eqy, one job | 20.1 min | 941 s | 0.7 GB |
+  | M17: unmutated and mutated LANES = 32 models, 2 build jobs each, run by hand | 20.7 and 21.6 min | 1,140 and 1,083 s | 1.6 GB |
+
+  A model of its own costs a full compile whenever the fault changes a
+  class header (M32, M20), because every generated file includes all of
+  them; M16, M24 and M33 left the headers alone and took about 6 minutes
+  from the cache. Summed, the step needs about 80 CPU minutes once
+  `make test` has filled the cache with the unmutated LANES = 16 model,
+  which gives about 40 minutes on a 2-core machine. That figure is an
+  estimate from the parts above; no run with `CI_JOBS=2` or
+  `MUTANT_JOBS=2` was made.
