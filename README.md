@@ -65,7 +65,7 @@ scripts with the ASAP7 platform.
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps at LANES = 4) |
-| `make mutants` | Deliberate one-line faults of the tested units, each against its test |
+| `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
 
 `make pnr` runs the same configuration as `make synth`, unit by unit at
@@ -155,9 +155,10 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 - `.ci/run` took 38 minutes on 8 cores (with a layout run beside it on two
   of them) before the mutant step shared its models, 32 of them in
   `make mutants`, against an aim of half an hour. `.ci/run` has not been
-  timed since. Parts of `make mutants` timed on the shared 8-core machine
-  at a load of 25 to 35 (other builds and a LANES = 256 Verilator build
-  beside them), with `/usr/bin/time`:
+  timed since. Parts of `make mutants`, each run with its own row list
+  (`MUTANT_ROWS`), were timed with `/usr/bin/time` on the shared 8-core
+  machine at a load of 25 to 35 (other builds and a LANES = 256 Verilator
+  build beside them):
 
   | Part | Wall | CPU | Peak memory |
   |---|---|---|---|
