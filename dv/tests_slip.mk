@@ -14,3 +14,6 @@ DV_TESTS_SLIP_16 = \
 	pol_skew16_blind_block32:pol_skew:217:+EST=2,+SLIDING=0,+WINDOW=32,+WORDS=1600 \
 	pol_skew16_blind_slide64:pol_skew:218:+EST=2,+SLIDING=1,+WINDOW=64,+WORDS=1600 \
 	pol_skew16_pb_slide32:pol_skew:219:+EST=1,+SLIDING=1,+WINDOW=32,+WORDS=1600
+
+# fine phase steps of exactly pi/4
+DV_TESTS_SLIP_16 += slip_step_edge:slip_step_edge:217:+WORDS=512
