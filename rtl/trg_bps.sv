@@ -1,5 +1,6 @@
 module trg_bps
   import trg_pkg::*;
+  import trg_bps_pkg::*;
 #(
     parameter int LANES = 256
 ) (
@@ -24,18 +25,21 @@ module trg_bps
   localparam int EXT = BEHIND + NGROUP * (LOOK + 1);
   // running sums are kept only for the groups that half a sliding window reaches
   localparam int BEHIND_RUN = 32 / GROUP;
-  localparam int ERR_W = $clog2(BPS_ERR_MAX + 1);
-  localparam int CH_W = 2 * ERR_W + 2;
-  localparam int RUN_W = CH_W + $clog2(GROUP);
-  localparam int SUM_W = CH_W + 6;
+  // Leading groups that a window of an earlier word reaches into. They are searched as the word
+  // arrives and their sums wait for the word in registers, while the other groups are searched
+  // from the delayed symbols, so look-ahead costs symbol registers rather than sums.
+  localparam int REACH_AHEAD = (LANES < 64 && 64 - LANES > 32) ? 64 - LANES : 32;
+  localparam int AHEAD = (REACH_AHEAD / GROUP < NGROUP) ? REACH_AHEAD / GROUP : NGROUP;
   localparam int POS_W = 6;
   // groups a window or block can reach on either side of its own
   localparam int REACH = (64 / GROUP - 1 > 32 / GROUP) ? 64 / GROUP - 1 : 32 / GROUP;
   localparam int INDEX_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
+  localparam int GROUP_POS_W = POS_W - $clog2(GROUP);
 
   // stages after the input registers
   localparam int ST_ROTATE = 1;
   localparam int ST_COUNT = 2;
+  localparam int ST_SIGN = ST_COUNT + LOOK;
   localparam int ST_WINDOW = 4 + LOOK;
   localparam int ST_PICK = 5 + LOOK;
   localparam int ST_LAST = 6 + LOOK;
@@ -102,12 +106,23 @@ module trg_bps
       .dout(header_out)
   );
 
+  logic [1:0][LANES-1:0][2*CSYM_W-1:0] sym_late;
+
   trg_delay #(
       .W    (2 * LANES * 2 * CSYM_W),
-      .DEPTH(DEPTH)
-  ) u_sym (
+      .DEPTH(LOOK)
+  ) u_sym_look (
       .clk (clk),
       .din (coarse.sym),
+      .dout(sym_late)
+  );
+
+  trg_delay #(
+      .W    (2 * LANES * 2 * CSYM_W),
+      .DEPTH(DEPTH - LOOK)
+  ) u_sym (
+      .clk (clk),
+      .din (sym_late),
       .dout(word_out.sym)
   );
 
@@ -150,55 +165,79 @@ module trg_bps
   end
 
   // pilot marks
-  logic [LANES-1:0] pilot_rotate;
-  logic [LANES-1:0] pilot_count;
-  logic [LANES-1:0] pilot_last;
-  logic [LANES-1:0] count;
+  logic [ST_LAST:0][LANES-1:0] pilot;
 
-  always_ff @(posedge clk) begin
-    pilot_rotate <= coarse.pilot;
-    pilot_count  <= pilot_rotate;
+  assign pilot[0] = coarse.pilot;
+
+  for (genvar s = 1; s <= ST_LAST; s++) begin : g_pilot
+    always_ff @(posedge clk) begin
+      pilot[s] <= pilot[s-1];
+    end
   end
 
-  trg_delay #(
-      .W    (LANES),
-      .DEPTH(ST_LAST - ST_COUNT)
-  ) u_pilot (
-      .clk (clk),
-      .din (pilot_count),
-      .dout(pilot_last)
-  );
-
-  assign count = {LANES{ctl[ST_COUNT].active}} & ~pilot_count;
-
-  // distances and running sums per group
+  // distances and running sums per group, leading groups ahead of the others
   logic [NGROUP-1:0][1:0][PHASES-1:0][1:0] group_sign;
   logic [NGROUP-1:0][LOOK:0][1:0][PHASES-1:0][RUN_W-1:0] group_total;
   logic [NGROUP-1:0][LOOK:0][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] group_run;
 
   for (genvar g = 0; g < NGROUP; g++) begin : g_group
-    logic [1:0][GROUP-1:0][2*CSYM_W-1:0] group_sym;
+    localparam int START = (g < AHEAD) ? 0 : LOOK;
 
-    assign group_sym[0] = coarse.sym[0][g*GROUP+:GROUP];
-    assign group_sym[1] = coarse.sym[1][g*GROUP+:GROUP];
+    logic [1:0][GROUP-1:0][2*CSYM_W-1:0] group_sym;
+    logic [1:0][PHASES-1:0][1:0] sign;
+    logic [1:0][PHASES-1:0][RUN_W-1:0] total;
+    logic [1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] run;
+
+    if (g < AHEAD) begin : g_early
+      assign group_sym[0] = coarse.sym[0][g*GROUP+:GROUP];
+      assign group_sym[1] = coarse.sym[1][g*GROUP+:GROUP];
+    end else begin : g_late
+      assign group_sym[0] = sym_late[0][g*GROUP+:GROUP];
+      assign group_sym[1] = sym_late[1][g*GROUP+:GROUP];
+    end
 
     trg_bps_group #(
         .GROUP (GROUP),
-        .LOOK  (LOOK),
         .PHASES(PHASES)
     ) u_group (
         .clk       (clk),
         .sym       (group_sym),
-        .fmt_reduce(ctl[0].fmt),
-        .blind     (ctl[ST_ROTATE].blind),
-        .fmt_slice (ctl[ST_COUNT].fmt),
-        .pilot     (pilot_count[g*GROUP+:GROUP]),
-        .count     (count[g*GROUP+:GROUP]),
-        .joint     (ctl[ST_COUNT].joint),
-        .psign     (group_sign[g]),
-        .total     (group_total[g]),
-        .run       (group_run[g])
+        .fmt_reduce(ctl[START].fmt),
+        .blind     (ctl[START+ST_ROTATE].blind),
+        .fmt_slice (ctl[START+ST_ROTATE].fmt),
+        .pilot     (pilot[START+ST_ROTATE][g*GROUP+:GROUP]),
+        .count     ({GROUP{ctl[START+ST_COUNT].active}} & ~pilot[START+ST_COUNT][g*GROUP+:GROUP]),
+        .joint     (ctl[START+ST_COUNT].joint),
+        .psign     (sign),
+        .total     (total),
+        .run       (run)
     );
+
+    // sums of the leading groups wait for the rest of their word
+    assign group_total[g][0] = total;
+    assign group_run[g][0]   = run;
+
+    if (g < AHEAD) begin : g_hold
+      trg_delay #(
+          .W    ($bits(sign)),
+          .DEPTH(LOOK)
+      ) u_sign (
+          .clk (clk),
+          .din (sign),
+          .dout(group_sign[g])
+      );
+
+      for (genvar k = 1; k <= LOOK; k++) begin : g_word
+        always_ff @(posedge clk) begin
+          group_total[g][k] <= group_total[g][k-1];
+          group_run[g][k]   <= group_run[g][k-1];
+        end
+      end
+    end else begin : g_now
+      assign group_sign[g] = sign;
+      assign group_total[g][LOOK:1] = '0;
+      assign group_run[g][LOOK:1] = '0;
+    end
   end
 
   // pilot signs per slot group, and the slot each group feeds
@@ -215,7 +254,7 @@ module trg_bps
     for (int sg = 0; sg < NSLOT; sg++) begin
       logic has_pilot;
       logic [1:0][PHASES-1:0][1:0] sign_or;
-      has_pilot = |pilot_count[sg*PGROUP+:PGROUP];
+      has_pilot = |pilot[ST_SIGN][sg*PGROUP+:PGROUP];
       sign_or   = '0;
       for (int sub = 0; sub < SUBGROUPS; sub++) sign_or |= group_sign[sg*SUBGROUPS+sub];
       slot_sign[sg] <= sign_or;
@@ -228,7 +267,7 @@ module trg_bps
 
   trg_delay #(
       .W    ($bits(slot_sign) + $bits(slot_select)),
-      .DEPTH(ST_LAST - ST_COUNT - 1)
+      .DEPTH(ST_LAST - ST_SIGN - 1)
   ) u_slot (
       .clk (clk),
       .din ({slot_sign, slot_select}),
@@ -265,18 +304,28 @@ module trg_bps
   logic [EXT-1:0][1:0][GROUP-1:0][PHASES-1:0][RUN_W-1:0] ext_run;
 
   for (genvar e = 0; e < EXT; e++) begin : g_ext
-    if (e < BEHIND - BEHIND_RUN) begin : g_context_total
+    if (e < BEHIND) begin : g_context
       assign ext_total[e] = own_restart ? '0 : context_total[e];
-      assign ext_run[e]   = '0;
-    end else if (e < BEHIND) begin : g_context
-      assign ext_total[e] = own_restart ? '0 : context_total[e];
-      assign ext_run[e]   = own_restart ? '0 : context_run[e];
+
+      if (e < BEHIND - BEHIND_RUN) begin : g_total
+        assign ext_run[e] = '0;
+      end else begin : g_run
+        assign ext_run[e] = own_restart ? '0 : context_run[e];
+      end
     end else begin : g_word
       localparam int WORD = (e - BEHIND) / NGROUP;
       localparam int G = (e - BEHIND) % NGROUP;
 
-      assign ext_total[e] = visible[WORD] ? group_total[G][LOOK-WORD] : '0;
-      assign ext_run[e]   = visible[WORD] ? group_run[G][LOOK-WORD] : '0;
+      if (G < AHEAD) begin : g_early
+        assign ext_total[e] = visible[WORD] ? group_total[G][LOOK-WORD] : '0;
+        assign ext_run[e]   = visible[WORD] ? group_run[G][LOOK-WORD] : '0;
+      end else if (WORD == 0) begin : g_late
+        assign ext_total[e] = group_total[G][0];
+        assign ext_run[e]   = group_run[G][0];
+      end else begin : g_beyond
+        assign ext_total[e] = '0;
+        assign ext_run[e]   = '0;
+      end
     end
   end
 
@@ -320,14 +369,12 @@ module trg_bps
     trg_bps_window #(
         .GROUP  (GROUP),
         .PHASES (PHASES),
-        .RUN_W  (RUN_W),
-        .SUM_W  (SUM_W),
         .REACH  (REACH),
         .INDEX_W(INDEX_W),
-        .POS_W  (POS_W)
+        .POS_W  (GROUP_POS_W)
     ) u_window (
         .index  (INDEX_W'(g)),
-        .pos    (pos),
+        .pos    (pos[POS_W-1:POS_W-GROUP_POS_W]),
         .sliding(own_sliding),
         .window (own_window),
         .total  (near_total),
@@ -337,15 +384,14 @@ module trg_bps
 
     trg_bps_pick #(
         .GROUP (GROUP),
-        .PHASES(PHASES),
-        .SUM_W (SUM_W)
+        .PHASES(PHASES)
     ) u_pick (
         .clk       (clk),
         .window_sum(window_sum),
         .phases16  (ctl[ST_PICK].phases16),
         .active    (ctl[ST_LAST].active),
         .blind     (ctl[ST_LAST].blind),
-        .pilot     (pilot_last[g*GROUP+:GROUP]),
+        .pilot     (pilot[ST_LAST][g*GROUP+:GROUP]),
         .idx       (idx),
         .pilot_col (pilot_col[g])
     );

@@ -1,10 +1,9 @@
 module trg_bps_lane
   import trg_pkg::*;
   import trg_tables_pkg::*;
+  import trg_bps_pkg::*;
 #(
-    parameter  int PHASES = 16,
-    localparam int ERR_W  = $clog2(BPS_ERR_MAX + 1),
-    localparam int DIST_W = 2 * ERR_W + 1
+    parameter int PHASES = 16
 ) (
     input  logic                            clk,
     input  logic [2*CSYM_W-1:0]             sym,
@@ -24,7 +23,6 @@ module trg_bps_lane
   localparam int PROD_W = RW + KW + 1;
   localparam int ACC_W = PROD_W + 1;
   localparam int V_W = RW + 1;
-  localparam int E_W = V_W + 2;
   localparam int ODDS = 1 << (KW - 1);
   localparam int SHIFT_QAM64 = 6 - G;
   localparam int SHIFT_OTHER = 7 - G;
@@ -34,7 +32,6 @@ module trg_bps_lane
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [V_W-1:0] v_t;
-  typedef logic signed [E_W-1:0] e_t;
 
   // coefficient magnitudes, m table steps from the zero angle
   function automatic int cos_mag(int m);
@@ -75,34 +72,30 @@ module trg_bps_lane
     return rounded[RW-1:0];
   endfunction
 
-  function automatic v_t rounded(acc_t value);
-    acc_t sum;
-    sum = value + acc_t'(1 << (KW - 1));
-    return V_W'(sum >>> KW);
-  endfunction
-
+  // Slicer levels are the odd multiples of half a grid step, so inside the outer levels the
+  // error is the position within the grid step and only the outer bands need a subtraction.
+  // Negative values are folded by their ones' complement, which shifts those bands by one.
   function automatic logic [ERR_W-1:0] error(v_t value, fmt_e format);
-    e_t level;
-    e_t step;
-    e_t diff;
-    e_t size;
-    step = E_W'(value) >>> G;
-    case (format)
-      FMT_QPSK: level = value[V_W-1] ? -E_W'(LEVEL_QPSK) : E_W'(LEVEL_QPSK);
-      FMT_16QAM: begin
-        if (step < -E_W'(2)) step = -E_W'(2);
-        if (step > E_W'(1)) step = E_W'(1);
-        level = (step <<< G) + E_W'(1 << (G - 1));
-      end
-      default: begin
-        if (step < -E_W'(4)) step = -E_W'(4);
-        if (step > E_W'(3)) step = E_W'(3);
-        level = (step <<< G) + E_W'(1 << (G - 1));
-      end
-    endcase
-    diff = E_W'(value) - level;
-    size = diff[E_W-1] ? -diff : diff;
-    return (size > E_W'(BPS_ERR_MAX)) ? ERR_W'(BPS_ERR_MAX) : size[ERR_W-1:0];
+    logic negative;
+    logic [V_W-2:0] folded;
+    logic [V_W-2:0] level;
+    logic [V_W-2:0] size;
+    logic [V_W-G-2:0] outer;
+    logic [G:0] band;
+    negative = value[V_W-1];
+    folded   = negative ? ~value[V_W-2:0] : value[V_W-2:0];
+    if (format == FMT_QPSK) begin
+      level = negative ? (V_W - 1)'(LEVEL_QPSK - 1) : (V_W - 1)'(LEVEL_QPSK);
+      size  = (folded >= level) ? folded - level : level - folded;
+      return (size > (V_W - 1)'(BPS_ERR_MAX)) ? ERR_W'(BPS_ERR_MAX) : size[ERR_W-1:0];
+    end
+    outer = (format == FMT_16QAM) ? (V_W - G - 1)'(2) : (V_W - G - 1)'(4);
+    if (folded[V_W-2:G] < outer) begin
+      return value[G-1] ? ERR_W'(value[G-2:0]) : ERR_W'(1 << (G - 1)) - ERR_W'(value[G-2:0]);
+    end
+    if (folded[V_W-2:G-1] != {outer, 1'b0}) return ERR_W'(BPS_ERR_MAX);
+    band = (G + 1)'(1 << (G - 1)) + (G + 1)'(folded[G-2:0]) + (G + 1)'(negative);
+    return (band > (G + 1)'(BPS_ERR_MAX)) ? ERR_W'(BPS_ERR_MAX) : band[ERR_W-1:0];
   endfunction
 
   // reduced symbol
@@ -145,47 +138,59 @@ module trg_bps_lane
     return prod_t'(odd[(coef>>trailing_zeros(coef))/2]) <<< trailing_zeros(coef);
   endfunction
 
-  // products of each column pair, d steps from the centre, 2d steps when blind
-  prod_t [CENTER:0] ic;
+  // products of each column pair, d steps from the centre, 2d steps when blind; the rounding
+  // constant goes into the cosine terms, which both columns of a pair share
+  acc_t  [CENTER:0] ic;
   prod_t [CENTER:0] qs;
-  prod_t [CENTER:0] qc;
+  acc_t  [CENTER:0] qc;
   prod_t [CENTER:0] is;
 
   for (genvar d = 0; d <= CENTER; d++) begin : g_pair
-    assign ic[d] = blind ? product(odd_i, cos_mag(2 * d)) : product(odd_i, cos_mag(d));
+    prod_t cos_i;
+    prod_t cos_q;
+
+    assign cos_i = blind ? product(odd_i, cos_mag(2 * d)) : product(odd_i, cos_mag(d));
+    assign cos_q = blind ? product(odd_q, cos_mag(2 * d)) : product(odd_q, cos_mag(d));
+    assign ic[d] = acc_t'(cos_i) + acc_t'(1 << (KW - 1));
+    assign qc[d] = acc_t'(cos_q) + acc_t'(1 << (KW - 1));
     assign qs[d] = blind ? product(odd_q, sin_mag(2 * d)) : product(odd_q, sin_mag(d));
-    assign qc[d] = blind ? product(odd_q, cos_mag(2 * d)) : product(odd_q, cos_mag(d));
     assign is[d] = blind ? product(odd_i, sin_mag(2 * d)) : product(odd_i, sin_mag(d));
   end
 
-  // rotated symbol per column
-  v_t [PHASES-1:0] rot_i;
-  v_t [PHASES-1:0] rot_q;
+  // rotated symbol and its slicer error per column
+  logic [PHASES-1:0][ERR_W-1:0] err_i;
+  logic [PHASES-1:0][ERR_W-1:0] err_q;
 
   for (genvar b = 0; b < PHASES; b++) begin : g_column
     localparam int D = (b < CENTER) ? CENTER - b : b - CENTER;
 
-    always_ff @(posedge clk) begin
-      if (b < CENTER) begin
-        rot_i[b] <= rounded(acc_t'(ic[D]) - acc_t'(qs[D]));
-        rot_q[b] <= rounded(acc_t'(qc[D]) + acc_t'(is[D]));
-      end else begin
-        rot_i[b] <= rounded(acc_t'(ic[D]) + acc_t'(qs[D]));
-        rot_q[b] <= rounded(acc_t'(qc[D]) - acc_t'(is[D]));
-      end
+    acc_t sum_i;
+    acc_t sum_q;
+    v_t   rot_i;
+    v_t   rot_q;
+
+    if (b < CENTER) begin : g_below
+      assign sum_i = ic[D] - acc_t'(qs[D]);
+      assign sum_q = qc[D] + acc_t'(is[D]);
+    end else begin : g_above
+      assign sum_i = ic[D] + acc_t'(qs[D]);
+      assign sum_q = qc[D] - acc_t'(is[D]);
     end
 
-    assign sign[b] = {rot_q[b][V_W-1], rot_i[b][V_W-1]};
+    assign rot_i   = V_W'(sum_i >>> KW);
+    assign rot_q   = V_W'(sum_q >>> KW);
+    assign sign[b] = {rot_q[V_W-1], rot_i[V_W-1]};
+
+    always_ff @(posedge clk) begin
+      err_i[b] <= error(rot_i, fmt_slice);
+      err_q[b] <= error(rot_q, fmt_slice);
+    end
   end
 
   // squared clamped slicer error
   always_comb begin
     for (int b = 0; b < PHASES; b++) begin
-      logic [ERR_W-1:0] err_i;
-      logic [ERR_W-1:0] err_q;
-      err_i = error(rot_i[b], fmt_slice);
-      err_q = error(rot_q[b], fmt_slice);
-      distance[b] = DIST_W'(err_i) * DIST_W'(err_i) + DIST_W'(err_q) * DIST_W'(err_q);
+      distance[b] = DIST_W'(err_i[b]) * DIST_W'(err_i[b]) + DIST_W'(err_q[b]) * DIST_W'(err_q[b]);
     end
   end
 endmodule

@@ -1,9 +1,9 @@
 module trg_bps_pick
   import trg_pkg::*;
+  import trg_bps_pkg::*;
 #(
     parameter  int GROUP  = 16,
     parameter  int PHASES = 16,
-    parameter  int SUM_W  = 14,
     localparam int COL_W  = $clog2(PHASES)
 ) (
     input  logic                                               clk,

@@ -1,11 +1,11 @@
-module trg_bps_window #(
+module trg_bps_window
+  import trg_bps_pkg::*;
+#(
     parameter  int GROUP   = 16,
     parameter  int PHASES  = 16,
-    parameter  int RUN_W   = 12,
-    parameter  int SUM_W   = 14,
     parameter  int REACH   = 3,
     parameter  int INDEX_W = 4,
-    parameter  int POS_W   = 6,
+    parameter  int POS_W   = 2,
     localparam int SPAN    = 2 * REACH + 1
 ) (
     input  logic [INDEX_W-1:0]                                               index,
@@ -20,38 +20,43 @@ module trg_bps_window #(
 
   localparam int GROUP_LOG2 = $clog2(GROUP);
   localparam int SIZES = 3;
+  localparam int SPAN_W = $clog2(SPAN + 1);
 
-  typedef logic [SUM_W-1:0] sum_t;
-  typedef logic [1:0][SUM_W-1:0] pair_t;
-
-  // carry-save add of three terms, sum in [0] and carry in [1]
-  function automatic pair_t compress(sum_t a, sum_t b, sum_t c);
-    pair_t result;
-    result[0] = a ^ b ^ c;
-    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
+  // first group of a sliding window, for lanes in the lower or upper half of a 16-symbol window
+  function automatic int slide_first(int size, int upper);
+    int half;
+    half = 8 << size;
+    return REACH + ((upper * (half & (GROUP - 1)) - half) >>> GROUP_LOG2);
   endfunction
 
-  // groups covered, for lanes in the lower and upper half of a 16-symbol window
+  // Groups covered, for lanes in the lower and upper half of a 16-symbol window. Window and
+  // block sizes are powers of two, so a block starts at the group position masked to its size.
+  logic [POS_W-1:0] group_pos;
+  logic [POS_W-1:0] block_pos;
+  logic [SPAN_W-1:0] length;
+  logic [1:0][SPAN_W-1:0] start;
   logic [1:0][SPAN-1:0] covered;
 
-  // window and block sizes are powers of two, so positions within them are masks and shifts
+  assign group_pos = pos + POS_W'(index);
+
   always_comb begin
-    int half;
-    int size;
-    int start;
-    int offset;
-    half = 8 << window;
-    size = (2 * half) >> GROUP_LOG2;
-    offset = (int'(pos) + int'(index) * GROUP) & (2 * half - 1);
-    covered = '0;
-    for (int c = 0; c < 2; c++) begin
-      if (sliding) begin
-        start = REACH + ((c * (half & (GROUP - 1)) - half) >>> GROUP_LOG2);
-      end else begin
-        start = REACH - (offset >> GROUP_LOG2);
+    block_pos = '0;
+    length = '0;
+    start = '0;
+    for (int size = 0; size < SIZES; size++) begin
+      if (window == 2'(size)) begin
+        block_pos = group_pos & POS_W'((16 << size) / GROUP - 1);
+        length = SPAN_W'((16 << size) / GROUP);
+        for (int c = 0; c < 2; c++) begin
+          start[c] = sliding ? SPAN_W'(slide_first(size, c)) : SPAN_W'(REACH) - SPAN_W'(block_pos);
+        end
       end
-      for (int e = 0; e < SPAN; e++) covered[c][e] = e >= start && e < start + size;
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int e = 0; e < SPAN; e++) begin
+        covered[c][e] = (SPAN_W + 1)'(e) >= (SPAN_W + 1)'(start[c]) &&
+            (SPAN_W + 1)'(e) < (SPAN_W + 1)'(start[c]) + (SPAN_W + 1)'(length);
+      end
     end
   end
 

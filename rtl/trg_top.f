@@ -8,6 +8,7 @@ rtl/trg_pilot_if.sv
 rtl/trg_quad_if.sv
 rtl/trg_stat_if.sv
 rtl/trg_word_if.sv
+rtl/trg_bps_pkg.sv
 rtl/trg_bps_lane.sv
 rtl/trg_bps_group.sv
 rtl/trg_bps_pick.sv
