@@ -343,6 +343,133 @@ DRC violation and peaked at about 6 GB.
      - 195.8
      - 26.4
 
+trg_bps
+-------
+
+The area budget of trg_bps is counted per lane-phase, the cells of the unit
+over 2 x LANES x 16 (8,192 lane-phases at LANES = 256). It is about 200
+cells, with a ceiling of 400.
+
+The unit is built from three 16-lane group modules in generate loops:
+``trg_bps_group`` (rotation, slicer error, squared distance and the sums
+along the group, for both polarizations), ``trg_bps_window`` (window and
+block sums of one group) and ``trg_bps_pick`` (argmin and fine index). The
+glue in ``trg_bps`` holds the symbols and the word, the context groups of
+the previous word and the pilot quadrant selection. Each group module has
+plain ports, exactly one parameter set per lane count, and no hierarchical
+reference into it, so Verilator can compile it as a hierarchical block and
+synthesis maps it once.
+
+Two changes reduced the per-lane-phase logic:
+
+- The slicer error (two 4-bit magnitudes) is registered in place of the
+  rotated symbol (two 9-bit values). The error is formed from the low bits
+  of the rotated value inside the outer levels and needs a subtraction only
+  in the outer bands, and the rounding constant is added once per column
+  pair. The pilot signs are registered in the group before the error
+  register.
+- Look-ahead is held on the symbols instead of on the sums. Only the
+  leading groups that a window of the previous word reaches (two groups
+  at LANES = 64 and above) are searched as the word arrives, and their sums
+  wait one word in registers. The other groups are searched from the coarse
+  symbols tapped from the word delay line, which the unit holds anyway. At
+  LANES = 32 and below every group is reached by a window of an earlier
+  word, so all groups are searched on arrival as before.
+
+The sums were already sized for the longest window (16 bits for 64
+symbols of joint distances, 14 bits along a group), so no width was
+reduced there. The widths of the search itself (``BPS_RED_W``,
+``BPS_COEF_SHIFT``, ``BPS_ERR_MAX``) are fixed by the bit-true model.
+
+Runs of single modules
+~~~~~~~~~~~~~~~~~~~~~~
+
+To find where synthesis of trg_bps stalls, each module was read alone with
+the LANES = 256 parameters and taken through the coarse script of Yosys. No
+make target runs this. The call was ``yosys -p "read_slang -f
+rtl/trg_top.f --top <module> -G ...; synth -top <module> -flatten -run
+:fine"``, and cell counts came from the same call continued with
+``synth -run fine:``, ``dfflibmap`` and ``abc`` against the slow-corner RVT
+libraries of the platform. ``read_slang`` without ``--keep-hierarchy``
+flattens submodules, so the group run contains its 32 lanes. The machine
+ran at a load of 13 to 25 on 8 cores, so wall times are four to five times
+the CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Module (form)
+     - Wall time
+     - CPU time
+     - Peak memory
+     - Cells
+   * - trg_bps_lane (earlier)
+     - 82 s
+     - 10.3 s
+     - 185 MB
+     - 6,913
+   * - trg_bps_lane (current)
+     - 42 s
+     - 8.4 s
+     - 177 MB
+     - 6,255
+   * - trg_bps_pick
+     - 11 s
+     - 4.6 s
+     - 84 MB
+     - ``-``
+   * - trg_bps_window (earlier)
+     - 5 min 10 s
+     - ``-``
+     - 585 MB
+     - ``-``
+   * - trg_bps_window (current)
+     - 4 min 54 s
+     - 62 s
+     - 570 MB
+     - ``-``
+   * - trg_bps_group with 32 lanes (earlier)
+     - 10 min 7 s
+     - 144 s
+     - 1.04 GB
+     - ``-``
+
+The lane runs include mapping, the others stop after the coarse script.
+Every module finished its coarse script, and the window with its coverage
+written in 32-bit integers took about as long as with the real widths. None of the modules stalls. A flat read of the whole earlier unit at
+LANES = 256 spent 10 minutes in ``read_slang`` alone and was stopped after
+15 minutes at 4.5 GB, in the first optimization pass, because the machine
+was running out of memory. The flow reads with ``--keep-hierarchy`` and maps each
+group module once, which these runs show to be within minutes per module.
+
+In the lane the current form has 144 flip-flops for 16 lane-phases, against
+304 in the earlier one, and 391 cells per lane-phase against 432. The
+look-ahead change removes the held sums of 14 of the 16 groups at
+LANES = 256, 14 bits per lane-phase, so about 12 flip-flops per lane-phase
+(a count from the RTL). The lane alone is about twice the budget, so the
+budget is not met with the widths of the model, and the reduction was
+stopped after these two changes.
+
+The glue of the unit was read the same way with ``--keep-hierarchy`` and
+the three group modules as black boxes. At LANES = 16 it maps to 108,884
+cells (6 minutes, 0.48 GB), 38,822 of them flip-flops: the sums of three
+look-ahead words and of the context groups, each with its gating for
+visibility and restart. That is 213 cells per lane-phase at LANES = 16, where
+every group is a leading group. At LANES = 256 the held sums shrink to two
+leading groups and two context groups per word, and the glue is dominated by
+the word delay line (about 10 flip-flops per lane-phase, a count from the
+RTL).
+
+Each group module has a registered wrapper of its own
+(``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
+so ``make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick"
+SYN_LANES=256`` maps and times the three modules at their LANES = 256
+parameters with every boundary registered. Timed this way the window path
+misses the gating of the glue in front of it, one AND gate per bit, and
+the wire from the context and look-ahead registers, which at LANES = 256
+spans up to three groups.
+
 Not run
 -------
 
@@ -355,9 +482,16 @@ The following were not run, so no figure above stands for them:
   trg_pilot_est, and the cross-group carry and offset broadcast of
   trg_slip) are therefore timed only at their LANES = 16 depth, or
   LANES = 64 for trg_fo_track.
-- ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
-  the coarse optimization of Yosys after 35 minutes, and at no more than
-  0.6 GB, when the run was stopped.
+- ``make synth`` for trg_bps and for its group modules. The runs of the
+  group modules at LANES = 256 and of the unit at LANES = 16 waited for the
+  machine's synthesis slot and did not start, so the current form has no
+  flow figure and no slack. An earlier run of the unit at LANES = 16 was
+  stopped after 35 minutes in the coarse script of Yosys. The runs of
+  single modules above suggest that it was slow, not hung.
+- ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``. From the lane figure
+  the unit is above 3 million cells at LANES = 256, far beyond the size that
+  the flow times in memory on this machine, so it would be timed per group
+  module as described above.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
 - ``make pnr`` for any unit but trg_csr and trg_pilot_est, and the

@@ -112,14 +112,13 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   `freq16_restart`.
 - Every figure of `make perf` was measured at LANES = 16, not at the
   LANES = 256 the requirements name, for the same reason.
-- trg_bps has no area figure. Its `make synth` run at LANES = 16 was still in
-  Yosys's coarse optimization after 35 minutes, and two plain Yosys mappings
-  did not finish either. Counting from the RTL gives about 154 flip-flops per
-  lane and test phase at LANES = 16, about 70 of them running sums held for
-  the look-ahead and context words, so the budget of about 200 cells per
-  lane-phase (ceiling 400) is not met by this structure. The best measured
-  figure is about 980 cells per lane-phase for the previous form of the
-  window stage. The rotation and distance stages still chain several adds.
+- trg_bps misses its area budget of about 200 cells per lane-phase (ceiling
+  400) and has no `make synth` figure yet. With the search widths of the
+  model, the lane alone (rotation, slicer error and distance of 16 phases)
+  maps to 391 cells per lane-phase in a plain Yosys mapping, before the
+  sums, windows and argmin. At LANES = 16 the glue adds 213 cells per
+  lane-phase for the look-ahead and context sums. Figures and the calls
+  that measured them are in `doc/physical.rst`.
 - Blind 64QAM misses the AWGN penalty (0.496 dB against 0.3 dB), and
   pilot-only mode misses it in every format (0.48 to 0.66 dB), so
   `ber_awgn`, `awgn_64qam_pilot` and `awgn16_qpsk_pilot` fail as listed
