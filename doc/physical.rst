@@ -366,8 +366,8 @@ Two changes reduced the per-lane-phase logic:
   rotated symbol (two 9-bit values). The error is formed from the low bits
   of the rotated value inside the outer levels and needs a subtraction only
   in the outer bands, and the rounding constant is added once per column
-  pair. The pilot signs are registered in the group before the error
-  register.
+  pair. The signs for the pilot quadrant are taken from the rotated value
+  and registered in the group.
 - Look-ahead is held on the symbols instead of on the sums. Only the
   leading groups that a window of the previous word reaches (two groups
   at LANES = 64 and above) are searched as the word arrives, and their sums
@@ -429,13 +429,19 @@ the CPU times.
      - 62 s
      - 570 MB
      - ``-``
+   * - trg_bps_window (current, mapped)
+     - 4 min 51 s
+     - 154 s
+     - 761 MB
+     - 140,034
    * - trg_bps_group with 32 lanes (earlier)
      - 10 min 7 s
      - 144 s
      - 1.04 GB
      - ``-``
 
-The lane runs include mapping, the others stop after the coarse script.
+The lane runs and the mapped window run include mapping, the others stop
+after the coarse script.
 Every module finished its coarse script, and the window with its coverage
 written in 32-bit integers took about as long as with the real widths. None of the modules stalls. A flat read of the whole earlier unit at
 LANES = 256 spent 10 minutes in ``read_slang`` alone and was stopped after
@@ -447,9 +453,11 @@ In the lane the current form has 144 flip-flops for 16 lane-phases, against
 304 in the earlier one, and 391 cells per lane-phase against 432. The
 look-ahead change removes the held sums of 14 of the 16 groups at
 LANES = 256, 14 bits per lane-phase, so about 12 flip-flops per lane-phase
-(a count from the RTL). The lane alone is about twice the budget, so the
-budget is not met with the widths of the model, and the reduction was
-stopped after these two changes.
+(a count from the RTL). The window module maps to 274 cells per
+lane-phase, mostly the two carry-save rows and the carry-propagate add of
+every window sum and the selection of the run taps. The lane alone is about
+twice the budget, so the budget is not met with the widths of the model,
+and the reduction was stopped after these two changes.
 
 The glue of the unit was read the same way with ``--keep-hierarchy`` and
 the three group modules as black boxes. At LANES = 16 it maps to 108,884
@@ -483,11 +491,12 @@ The following were not run, so no figure above stands for them:
   trg_slip) are therefore timed only at their LANES = 16 depth, or
   LANES = 64 for trg_fo_track.
 - ``make synth`` for trg_bps and for its group modules. The runs of the
-  group modules at LANES = 256 and of the unit at LANES = 16 waited for the
-  machine's synthesis slot and did not start, so the current form has no
-  flow figure and no slack. An earlier run of the unit at LANES = 16 was
-  stopped after 35 minutes in the coarse script of Yosys. The runs of
-  single modules above suggest that it was slow, not hung.
+  group modules at LANES = 256 and of the unit at LANES = 16 waited 80
+  minutes for the machine's synthesis slot without starting and were
+  withdrawn, so the current form has no flow figure and no slack. An
+  earlier run of the unit at LANES = 16 was stopped after 35 minutes in the
+  coarse script of Yosys. The runs of single modules above suggest that it
+  was slow, not hung.
 - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``. From the lane figure
   the unit is above 3 million cells at LANES = 256, far beyond the size that
   the flow times in memory on this machine, so it would be timed per group

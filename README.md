@@ -115,8 +115,8 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 - trg_bps misses its area budget of about 200 cells per lane-phase (ceiling
   400) and has no `make synth` figure yet. With the search widths of the
   model, the lane alone (rotation, slicer error and distance of 16 phases)
-  maps to 391 cells per lane-phase in a plain Yosys mapping, before the
-  sums, windows and argmin. At LANES = 16 the glue adds 213 cells per
+  maps to 391 cells per lane-phase in a plain Yosys mapping and the window
+  module to 274, before the group sums and the argmin. At LANES = 16 the glue adds 213 cells per
   lane-phase for the look-ahead and context sums. Figures and the calls
   that measured them are in `doc/physical.rst`.
 - Blind 64QAM misses the AWGN penalty (0.496 dB against 0.3 dB), and
