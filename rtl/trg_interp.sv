@@ -240,6 +240,8 @@ module trg_interp
   end
 
   // lane groups
+  localparam int LANE_W = 9;
+
   logic [1:0][LANES-1:0][2*CSYM_W-1:0] coarse_sym;
 
   for (genvar g = 0; g < NGROUP; g++) begin : g_group
@@ -254,12 +256,12 @@ module trg_interp
     trg_interp_group #(
         .LANES(LANES),
         .GROUP(GROUP),
-        .FIRST(g * GROUP),
         .NSPAN(NSPAN)
     ) u_group (
         .clk        (clk),
         .raw_sym    (group_raw),
         .lane_phase (nco.lane_phase[g*GROUP+:GROUP]),
+        .first_lane (LANE_W'(g * GROUP)),
         .spacing    (look[LOOK].spacing),
         .grid_offset(look[LOOK].grid_offset),
         .span_base  (span_base),

@@ -3,13 +3,14 @@ module trg_interp_group
 #(
     parameter  int LANES  = 256,
     parameter  int GROUP  = 16,
-    parameter  int FIRST  = 0,
     parameter  int NSPAN  = 9,
-    localparam int GRID_W = 7
+    localparam int GRID_W = 7,
+    localparam int LANE_W = 9
 ) (
     input  logic                                           clk,
     input  logic     [       1:0][GROUP-1:0][ 2*SYM_W-1:0] raw_sym,
     input  logic     [ GROUP-1:0][ PH_W-1:0]               lane_phase,
+    input  logic     [LANE_W-1:0]                          first_lane,
     input  spacing_e                                       spacing,
     input  logic     [GRID_W-1:0]                          grid_offset,
     input  logic     [       1:0][NSPAN-1:0][    PH_W-1:0] span_base,
@@ -19,7 +20,6 @@ module trg_interp_group
   localparam int LOOK = la_interp(LANES);
   localparam int FRAC_W = 7;
   localparam int SPAN_W = 4;
-  localparam int LANE_W = 9;
   localparam logic [FRAC_W-1:0] HALF = 1 << (FRAC_W - 1);
   localparam int SUM_W = PH_W + FRAC_W;
   localparam int PROD_W = SYM_W + CS_W;
@@ -54,7 +54,7 @@ module trg_interp_group
   logic [GROUP-1:0] pick_upper;
   logic [GROUP-1:0][FRAC_W-1:0] pick_frac;
 
-  assign group_position = LANE_W'(FIRST) + LANE_W'(grid_offset);
+  assign group_position = first_lane + LANE_W'(grid_offset);
 
   always_comb begin
     case (spacing)
@@ -85,7 +85,7 @@ module trg_interp_group
   always_comb begin
     for (int l = 0; l < GROUP; l++) begin
       logic [GRID_W:0] lane_position;
-      lane_position = (GRID_W + 1)'(FIRST + l) + (GRID_W + 1)'(grid_offset);
+      lane_position = (GRID_W + 1)'(group_position) + (GRID_W + 1)'(l);
       case (spacing)
         SPACING_32: begin
           pick_upper[l] = lane_position[5] != group_position[5];
@@ -174,18 +174,14 @@ module trg_interp_group
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < GROUP; l++) begin
-        logic signed [PROD_W-1:0] sym_i;
-        logic signed [PROD_W-1:0] sym_q;
-        logic signed [PROD_W-1:0] cos_wide;
-        logic signed [PROD_W-1:0] sin_wide;
-        sym_i = PROD_W'($signed(sym_late[p][l][SYM_W-1:0]));
-        sym_q = PROD_W'($signed(sym_late[p][l][2*SYM_W-1:SYM_W]));
-        cos_wide = PROD_W'($signed(cos_value[p][l]));
-        sin_wide = PROD_W'($signed(sin_value[p][l]));
-        prod_ic_next[p][l] = sym_i * cos_wide;
-        prod_qs_next[p][l] = sym_q * sin_wide;
-        prod_qc_next[p][l] = sym_q * cos_wide;
-        prod_is_next[p][l] = sym_i * sin_wide;
+        logic signed [SYM_W-1:0] sym_i;
+        logic signed [SYM_W-1:0] sym_q;
+        sym_i = $signed(sym_late[p][l][SYM_W-1:0]);
+        sym_q = $signed(sym_late[p][l][2*SYM_W-1:SYM_W]);
+        prod_ic_next[p][l] = sym_i * $signed(cos_value[p][l]);
+        prod_qs_next[p][l] = sym_q * $signed(sin_value[p][l]);
+        prod_qc_next[p][l] = sym_q * $signed(cos_value[p][l]);
+        prod_is_next[p][l] = sym_i * $signed(sin_value[p][l]);
       end
     end
   end
