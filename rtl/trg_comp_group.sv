@@ -17,6 +17,8 @@ module trg_comp_group
   localparam int SAT_MAX = (1 << (SYM_W - 1)) - 1;
   localparam int SAT_MIN = -(1 << (SYM_W - 1));
 
+  typedef logic signed [CSYM_W-1:0] coarse_t;
+  typedef logic signed [CS_W-1:0] coef_t;
   typedef logic signed [ROT_W-1:0] rot_t;
 
   localparam rot_t HALF = rot_t'(1 << (OUT_SHIFT - 1));
@@ -31,10 +33,10 @@ module trg_comp_group
     return rounded[SYM_W-1:0];
   endfunction
 
-  rot_t [GROUP-1:0] coarse_i;
-  rot_t [GROUP-1:0] coarse_q;
-  rot_t [GROUP-1:0] table_cos;
-  rot_t [GROUP-1:0] table_sin;
+  coarse_t [GROUP-1:0] coarse_i;
+  coarse_t [GROUP-1:0] coarse_q;
+  coef_t [GROUP-1:0] table_cos;
+  coef_t [GROUP-1:0] table_sin;
   rot_t [GROUP-1:0] prod_ic;
   rot_t [GROUP-1:0] prod_qs;
   rot_t [GROUP-1:0] prod_qc;
@@ -47,19 +49,28 @@ module trg_comp_group
   // partial products
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      coarse_i[lane]  = rot_t'($signed(coarse[lane][CSYM_W-1:0]));
-      coarse_q[lane]  = rot_t'($signed(coarse[lane][2*CSYM_W-1:CSYM_W]));
-      table_cos[lane] = rot_t'(rot_cos(idx[lane]));
-      table_sin[lane] = rot_t'(rot_sin(idx[lane]));
+      coarse_i[lane]  = coarse[lane][CSYM_W-1:0];
+      coarse_q[lane]  = coarse[lane][2*CSYM_W-1:CSYM_W];
+      table_cos[lane] = rot_cos(idx[lane]);
+      table_sin[lane] = rot_sin(idx[lane]);
     end
   end
 
+  // both factors are at most 512 in magnitude, so the top product bit only repeats the sign
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rot_t product(coarse_t sym, coef_t coef);
+    logic signed [CSYM_W+CS_W-1:0] full;
+    full = sym * coef;
+    return full[ROT_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      prod_ic[lane] <= coarse_i[lane] * table_cos[lane];
-      prod_qs[lane] <= coarse_q[lane] * table_sin[lane];
-      prod_qc[lane] <= coarse_q[lane] * table_cos[lane];
-      prod_is[lane] <= coarse_i[lane] * table_sin[lane];
+      prod_ic[lane] <= product(coarse_i[lane], table_cos[lane]);
+      prod_qs[lane] <= product(coarse_q[lane], table_sin[lane]);
+      prod_qc[lane] <= product(coarse_q[lane], table_cos[lane]);
+      prod_is[lane] <= product(coarse_i[lane], table_sin[lane]);
     end
   end
 
