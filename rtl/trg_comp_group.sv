@@ -18,48 +18,75 @@ module trg_comp_group
   localparam int SAT_MIN = -(1 << (SYM_W - 1));
 
   typedef logic signed [CSYM_W-1:0] coarse_t;
+  typedef logic signed [CSYM_W:0] pair_t;
   typedef logic signed [CS_W-1:0] coef_t;
   typedef logic signed [ROT_W-1:0] rot_t;
 
-  localparam rot_t HALF = rot_t'(1 << (OUT_SHIFT - 1));
-  localparam rot_t HALF_NEGATE = HALF + rot_t'(1);
+  localparam int HIGH_W = ROT_W - OUT_SHIFT;
 
-  // -x is taken as ~x + 1 inside the rounding add, so one adder serves both signs
-  function automatic logic [SYM_W-1:0] round_sat(rot_t value, logic negate);
-    rot_t rounded;
-    rounded = ((negate ? ~value : value) + (negate ? HALF_NEGATE : HALF)) >>> OUT_SHIFT;
-    if (rounded > rot_t'(SAT_MAX)) return SYM_W'(SAT_MAX);
-    if (rounded < rot_t'(SAT_MIN)) return SYM_W'(SAT_MIN);
+  // a sum reduced to what the rounding of it and of its negation needs
+  typedef struct packed {
+    logic signed [HIGH_W-1:0] high;
+    logic                     half;
+    logic                     above;
+  } part_t;
+
+  typedef logic signed [HIGH_W:0] round_t;
+
+  function automatic part_t reduce(rot_t value);
+    part_t part;
+    part.high  = value[ROT_W-1:OUT_SHIFT];
+    part.half  = value[OUT_SHIFT-1];
+    part.above = value[OUT_SHIFT-1] & |value[OUT_SHIFT-2:0];
+    return part;
+  endfunction
+
+  // round(x) = high + half and round(-x) = -high - above = ~high + ~above
+  function automatic logic [SYM_W-1:0] round_sat(part_t part, logic negate);
+    logic signed [HIGH_W-1:0] high;
+    logic carry;
+    round_t rounded;
+    high = negate ? ~part.high : part.high;
+    carry = negate ? ~part.above : part.half;
+    rounded = round_t'(high) + round_t'({1'b0, carry});
+    if (rounded > round_t'(SAT_MAX)) return SYM_W'(SAT_MAX);
+    if (rounded < round_t'(SAT_MIN)) return SYM_W'(SAT_MIN);
     return rounded[SYM_W-1:0];
   endfunction
 
   coarse_t [GROUP-1:0] coarse_i;
-  coarse_t [GROUP-1:0] coarse_q;
+  pair_t [GROUP-1:0] coarse_sum;
+  pair_t [GROUP-1:0] coarse_diff;
   coef_t [GROUP-1:0] table_cos;
   coef_t [GROUP-1:0] table_sin;
-  rot_t [GROUP-1:0] prod_ic;
-  rot_t [GROUP-1:0] prod_qs;
-  rot_t [GROUP-1:0] prod_qc;
-  rot_t [GROUP-1:0] prod_is;
-  rot_t [GROUP-1:0] fine_i;
-  rot_t [GROUP-1:0] fine_q;
-  rot_t [GROUP-1:0] held_i;
-  rot_t [GROUP-1:0] held_q;
+  coef_t [GROUP-1:0] table_diff;
+  rot_t [GROUP-1:0] prod_diff;
+  rot_t [GROUP-1:0] prod_sin;
+  rot_t [GROUP-1:0] prod_cos;
+  part_t [GROUP-1:0] fine_i;
+  part_t [GROUP-1:0] fine_q;
+  part_t [GROUP-1:0] held_i;
+  part_t [GROUP-1:0] held_q;
 
-  // partial products
+  // three products per symbol
+  // ci RC + cq RS = ci (RC - RS) + RS (ci + cq) and cq RC - ci RS = ci (RC - RS) + RC (cq - ci)
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      coarse_i[lane]  = coarse[lane][CSYM_W-1:0];
-      coarse_q[lane]  = coarse[lane][2*CSYM_W-1:CSYM_W];
+      coarse_t coarse_q;
+      coarse_i[lane] = coarse[lane][CSYM_W-1:0];
+      coarse_q = coarse[lane][2*CSYM_W-1:CSYM_W];
+      coarse_sum[lane] = pair_t'(coarse_i[lane]) + pair_t'(coarse_q);
+      coarse_diff[lane] = pair_t'(coarse_q) - pair_t'(coarse_i[lane]);
       table_cos[lane] = rot_cos(idx[lane]);
       table_sin[lane] = rot_sin(idx[lane]);
+      table_diff[lane] = table_cos[lane] - table_sin[lane];
     end
   end
 
-  // both factors are at most 512 in magnitude, so the top product bit only repeats the sign
+  // no product reaches 2^19 in magnitude, so the top bits only repeat the sign
   // verilator lint_off UNUSEDSIGNAL
-  function automatic rot_t product(coarse_t sym, coef_t coef);
-    logic signed [CSYM_W+CS_W-1:0] full;
+  function automatic rot_t product(pair_t sym, coef_t coef);
+    logic signed [CSYM_W+CS_W:0] full;
     full = sym * coef;
     return full[ROT_W-1:0];
   endfunction
@@ -67,24 +94,22 @@ module trg_comp_group
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      prod_ic[lane] <= product(coarse_i[lane], table_cos[lane]);
-      prod_qs[lane] <= product(coarse_q[lane], table_sin[lane]);
-      prod_qc[lane] <= product(coarse_q[lane], table_cos[lane]);
-      prod_is[lane] <= product(coarse_i[lane], table_sin[lane]);
+      prod_diff[lane] <= product(pair_t'(coarse_i[lane]), table_diff[lane]);
+      prod_sin[lane]  <= product(coarse_sum[lane], table_sin[lane]);
+      prod_cos[lane]  <= product(coarse_diff[lane], table_cos[lane]);
     end
   end
 
-  // y = c * (RC - j RS)
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      fine_i[lane] <= prod_ic[lane] + prod_qs[lane];
-      fine_q[lane] <= prod_qc[lane] - prod_is[lane];
+      fine_i[lane] <= reduce(prod_diff[lane] + prod_sin[lane]);
+      fine_q[lane] <= reduce(prod_diff[lane] + prod_cos[lane]);
     end
   end
 
   // wait for the quadrant
   trg_delay #(
-      .W    (2 * GROUP * ROT_W),
+      .W    (2 * GROUP * $bits(part_t)),
       .DEPTH(HOLD)
   ) u_hold (
       .clk (clk),
