@@ -166,36 +166,50 @@ module trg_interp_group
   end
 
   // derotation products
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is_next;
+  // ic + qs = i (c - s) + s (i + q) and qc - is = i (c - s) + c (q - i)
+  localparam int PAIR_W = SYM_W + 1;
+  localparam int COEF_W = CS_W + 1;
+
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_diff_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_sin_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_cos_next;
+
+  // every product stays inside PROD_W bits, so the top bit of the full width only repeats the sign
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PROD_W-1:0] product(logic signed [PAIR_W-1:0] sym,
+                                                logic signed [COEF_W-1:0] coef);
+    logic signed [PAIR_W+COEF_W-1:0] full;
+    full = sym * coef;
+    return full[PROD_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < GROUP; l++) begin
-        logic signed [SYM_W-1:0] sym_i;
-        logic signed [SYM_W-1:0] sym_q;
-        sym_i = $signed(sym_late[p][l][SYM_W-1:0]);
-        sym_q = $signed(sym_late[p][l][2*SYM_W-1:SYM_W]);
-        prod_ic_next[p][l] = sym_i * $signed(cos_value[p][l]);
-        prod_qs_next[p][l] = sym_q * $signed(sin_value[p][l]);
-        prod_qc_next[p][l] = sym_q * $signed(cos_value[p][l]);
-        prod_is_next[p][l] = sym_i * $signed(sin_value[p][l]);
+        logic signed [PAIR_W-1:0] sym_i;
+        logic signed [PAIR_W-1:0] sym_q;
+        logic signed [COEF_W-1:0] cos_wide;
+        logic signed [COEF_W-1:0] sin_wide;
+        sym_i = PAIR_W'($signed(sym_late[p][l][SYM_W-1:0]));
+        sym_q = PAIR_W'($signed(sym_late[p][l][2*SYM_W-1:SYM_W]));
+        cos_wide = COEF_W'($signed(cos_value[p][l]));
+        sin_wide = COEF_W'($signed(sin_value[p][l]));
+        prod_diff_next[p][l] = product(sym_i, cos_wide - sin_wide);
+        prod_sin_next[p][l] = product(sym_i + sym_q, sin_wide);
+        prod_cos_next[p][l] = product(sym_q - sym_i, cos_wide);
       end
     end
   end
 
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_diff;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_sin;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_cos;
 
   always_ff @(posedge clk) begin
-    prod_ic <= prod_ic_next;
-    prod_qs <= prod_qs_next;
-    prod_qc <= prod_qc_next;
-    prod_is <= prod_is_next;
+    prod_diff <= prod_diff_next;
+    prod_sin  <= prod_sin_next;
+    prod_cos  <= prod_cos_next;
   end
 
   // sum, round and saturate
@@ -214,8 +228,8 @@ module trg_interp_group
       for (int l = 0; l < GROUP; l++) begin
         logic signed [PROD_W:0] sum_i;
         logic signed [PROD_W:0] sum_q;
-        sum_i = (PROD_W + 1)'($signed(prod_ic[p][l])) + (PROD_W + 1)'($signed(prod_qs[p][l]));
-        sum_q = (PROD_W + 1)'($signed(prod_qc[p][l])) - (PROD_W + 1)'($signed(prod_is[p][l]));
+        sum_i = (PROD_W + 1)'($signed(prod_diff[p][l])) + (PROD_W + 1)'($signed(prod_sin[p][l]));
+        sum_q = (PROD_W + 1)'($signed(prod_diff[p][l])) + (PROD_W + 1)'($signed(prod_cos[p][l]));
         coarse_next[p][l][CSYM_W-1:0] = round_sat(sum_i);
         coarse_next[p][l][2*CSYM_W-1:CSYM_W] = round_sat(sum_q);
       end
