@@ -256,19 +256,61 @@ The worst path of each unit runs between these registers. A start named
      - ``live`` (``trg_csr``), the counters
      - 873
 
-In trg_interp the 16-lane group holds 140,401 cells of its own, and each of
-its 32 sine tables 993 cells. The estimate position match in ``trg_interp``
-compares every estimate slot of every look-ahead word with every interval
-end, so its worst path grows with the lane count and has not been timed at
-LANES = 256.
+The trg_interp and trg_comp rows at LANES = 16 were measured before the
+changes described in the next two subsections.
 
-The trg_comp row comes from an earlier run of the same command. The
-trg_comp modules and the widths of its wrapper buses have not changed since.
-In trg_comp the two 16-lane groups hold 101,000 cells each, about 6,300
-cells per lane and polarization. The four 10 x 11 bit products of the fine
-derotation and their sums make up most of it, and 680 flip-flops per lane
-are the quadrant hold, which at LANES = 16 is 17 stages deep and at
-LANES = 256 two stages.
+trg_interp
+~~~~~~~~~~
+
+Every ``trg_interp_group`` instance has the same parameters. The first lane
+of a group is a port, driven with a constant by ``trg_interp``, so the
+hierarchical synthesis maps the group once for all 16 instances at
+LANES = 256. The group derotates with three products per symbol instead of
+four::
+
+   iC + qS = i (C - S) + S (i + q)
+   qC - iS = i (C - S) + C (q - i)
+
+The identity is exact in integers, and every product stays inside 19 bits,
+so the coarse symbols do not change. The multipliers are built at the width
+of their operands:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Product
+     - Operands (bits)
+     - Result (bits)
+     - Per group
+   * - Interpolation, fraction times estimate difference
+     - 8 x 12
+     - 19
+     - 32
+   * - i (C - S)
+     - 8 x 12
+     - 19
+     - 32
+   * - S (i + q) and C (q - i)
+     - 9 x 11
+     - 19
+     - 64
+
+trg_comp
+~~~~~~~~
+
+``trg_comp_group`` uses the same three-product form for the fine
+derotation, with the table index selecting RC, RS and RC - RS. The 32-entry
+difference is a function of the 5-bit index and maps to a small table. The
+multipliers are 10 x 11 bits for ci (RC - RS) and 11 x 11 bits for
+RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum.
+
+Only the bits that the rounding needs wait for the quadrant. For a sum
+x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
+1024 and h + 1 otherwise, and the rounded negation is -h - 1 when l is above
+1024 and -h otherwise. The hold therefore carries h (9 bits) and the two
+comparisons of l, 11 bits per component instead of 20, and the final
+rounding is a 10-bit addition.
 
 ``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
 reached the final stage with no router DRC violations. The cell counts
@@ -355,6 +397,11 @@ The following were not run, so no figure above stands for them:
   trg_pilot_est, and the cross-group carry and offset broadcast of
   trg_slip) are therefore timed only at their LANES = 16 depth, or
   LANES = 64 for trg_fo_track.
+- ``make synth`` for trg_interp and trg_comp after the three-product
+  derotation and the shorter hold of trg_comp, at any lane count. A run at
+  LANES = 256 (``make synth SYN_UNITS="trg_interp trg_comp"``) has not
+  completed, so the estimate position match and interval selection of
+  trg_interp are still timed only at LANES = 16.
 - ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
   the coarse optimization of Yosys after 35 minutes, and at no more than
   0.6 GB, when the run was stopped.
