@@ -401,7 +401,12 @@ The following were not run, so no figure above stands for them:
   derotation and the shorter hold of trg_comp, at any lane count. A run at
   LANES = 256 (``make synth SYN_UNITS="trg_interp trg_comp"``) has not
   completed, so the estimate position match and interval selection of
-  trg_interp are still timed only at LANES = 16.
+  trg_interp are still timed only at LANES = 16. The flow reads the RTL
+  with yosys-slang and its ``--keep-hierarchy`` option, which gives every
+  instance a module of its own. Equal parameters therefore do not make the
+  groups share one synthesized definition, and that run maps the 16
+  ``trg_interp_group`` modules and their 512 ``trg_sincos`` tables one by
+  one. Its canonical netlist holds 16 group modules and 512 table modules.
 - ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
   the coarse optimization of Yosys after 35 minutes, and at no more than
   0.6 GB, when the run was stopped.
