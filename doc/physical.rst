@@ -263,9 +263,10 @@ trg_interp
 ~~~~~~~~~~
 
 Every ``trg_interp_group`` instance has the same parameters. The first lane
-of a group is a port, driven with a constant by ``trg_interp``, so the
-hierarchical synthesis maps the group once for all 16 instances at
-LANES = 256. The group derotates with three products per symbol instead of
+of a group is a port, driven with a constant by ``trg_interp``, so one
+group definition can serve all 16 instances at LANES = 256. The flow's
+front end still maps every instance on its own (see Not run below). The
+group derotates with three products per symbol instead of
 four::
 
    iC + qS = i (C - S) + S (i + q)
