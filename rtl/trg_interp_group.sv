@@ -3,13 +3,14 @@ module trg_interp_group
 #(
     parameter  int LANES  = 256,
     parameter  int GROUP  = 16,
-    parameter  int FIRST  = 0,
     parameter  int NSPAN  = 9,
-    localparam int GRID_W = 7
+    localparam int GRID_W = 7,
+    localparam int LANE_W = 9
 ) (
     input  logic                                           clk,
     input  logic     [       1:0][GROUP-1:0][ 2*SYM_W-1:0] raw_sym,
     input  logic     [ GROUP-1:0][ PH_W-1:0]               lane_phase,
+    input  logic     [LANE_W-1:0]                          first_lane,
     input  spacing_e                                       spacing,
     input  logic     [GRID_W-1:0]                          grid_offset,
     input  logic     [       1:0][NSPAN-1:0][    PH_W-1:0] span_base,
@@ -19,7 +20,6 @@ module trg_interp_group
   localparam int LOOK = la_interp(LANES);
   localparam int FRAC_W = 7;
   localparam int SPAN_W = 4;
-  localparam int LANE_W = 9;
   localparam logic [FRAC_W-1:0] HALF = 1 << (FRAC_W - 1);
   localparam int SUM_W = PH_W + FRAC_W;
   localparam int PROD_W = SYM_W + CS_W;
@@ -54,7 +54,7 @@ module trg_interp_group
   logic [GROUP-1:0] pick_upper;
   logic [GROUP-1:0][FRAC_W-1:0] pick_frac;
 
-  assign group_position = LANE_W'(FIRST) + LANE_W'(grid_offset);
+  assign group_position = first_lane + LANE_W'(grid_offset);
 
   always_comb begin
     case (spacing)
@@ -85,7 +85,7 @@ module trg_interp_group
   always_comb begin
     for (int l = 0; l < GROUP; l++) begin
       logic [GRID_W:0] lane_position;
-      lane_position = (GRID_W + 1)'(FIRST + l) + (GRID_W + 1)'(grid_offset);
+      lane_position = (GRID_W + 1)'(group_position) + (GRID_W + 1)'(l);
       case (spacing)
         SPACING_32: begin
           pick_upper[l] = lane_position[5] != group_position[5];
@@ -166,40 +166,50 @@ module trg_interp_group
   end
 
   // derotation products
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc_next;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is_next;
+  // ic + qs = i (c - s) + s (i + q) and qc - is = i (c - s) + c (q - i)
+  localparam int PAIR_W = SYM_W + 1;
+  localparam int COEF_W = CS_W + 1;
+
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_diff_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_sin_next;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_cos_next;
+
+  // every product stays inside PROD_W bits, so the top bit of the full width only repeats the sign
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PROD_W-1:0] product(logic signed [PAIR_W-1:0] sym,
+                                                logic signed [COEF_W-1:0] coef);
+    logic signed [PAIR_W+COEF_W-1:0] full;
+    full = sym * coef;
+    return full[PROD_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int l = 0; l < GROUP; l++) begin
-        logic signed [PROD_W-1:0] sym_i;
-        logic signed [PROD_W-1:0] sym_q;
-        logic signed [PROD_W-1:0] cos_wide;
-        logic signed [PROD_W-1:0] sin_wide;
-        sym_i = PROD_W'($signed(sym_late[p][l][SYM_W-1:0]));
-        sym_q = PROD_W'($signed(sym_late[p][l][2*SYM_W-1:SYM_W]));
-        cos_wide = PROD_W'($signed(cos_value[p][l]));
-        sin_wide = PROD_W'($signed(sin_value[p][l]));
-        prod_ic_next[p][l] = sym_i * cos_wide;
-        prod_qs_next[p][l] = sym_q * sin_wide;
-        prod_qc_next[p][l] = sym_q * cos_wide;
-        prod_is_next[p][l] = sym_i * sin_wide;
+        logic signed [PAIR_W-1:0] sym_i;
+        logic signed [PAIR_W-1:0] sym_q;
+        logic signed [COEF_W-1:0] cos_wide;
+        logic signed [COEF_W-1:0] sin_wide;
+        sym_i = PAIR_W'($signed(sym_late[p][l][SYM_W-1:0]));
+        sym_q = PAIR_W'($signed(sym_late[p][l][2*SYM_W-1:SYM_W]));
+        cos_wide = COEF_W'($signed(cos_value[p][l]));
+        sin_wide = COEF_W'($signed(sin_value[p][l]));
+        prod_diff_next[p][l] = product(sym_i, cos_wide - sin_wide);
+        prod_sin_next[p][l] = product(sym_i + sym_q, sin_wide);
+        prod_cos_next[p][l] = product(sym_q - sym_i, cos_wide);
       end
     end
   end
 
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_ic;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qs;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_qc;
-  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_is;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_diff;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_sin;
+  logic [1:0][GROUP-1:0][PROD_W-1:0] prod_cos;
 
   always_ff @(posedge clk) begin
-    prod_ic <= prod_ic_next;
-    prod_qs <= prod_qs_next;
-    prod_qc <= prod_qc_next;
-    prod_is <= prod_is_next;
+    prod_diff <= prod_diff_next;
+    prod_sin  <= prod_sin_next;
+    prod_cos  <= prod_cos_next;
   end
 
   // sum, round and saturate
@@ -218,8 +228,8 @@ module trg_interp_group
       for (int l = 0; l < GROUP; l++) begin
         logic signed [PROD_W:0] sum_i;
         logic signed [PROD_W:0] sum_q;
-        sum_i = (PROD_W + 1)'($signed(prod_ic[p][l])) + (PROD_W + 1)'($signed(prod_qs[p][l]));
-        sum_q = (PROD_W + 1)'($signed(prod_qc[p][l])) - (PROD_W + 1)'($signed(prod_is[p][l]));
+        sum_i = (PROD_W + 1)'($signed(prod_diff[p][l])) + (PROD_W + 1)'($signed(prod_sin[p][l]));
+        sum_q = (PROD_W + 1)'($signed(prod_diff[p][l])) + (PROD_W + 1)'($signed(prod_cos[p][l]));
         coarse_next[p][l][CSYM_W-1:0] = round_sat(sum_i);
         coarse_next[p][l][2*CSYM_W-1:CSYM_W] = round_sat(sum_q);
       end
