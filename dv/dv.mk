@@ -97,31 +97,6 @@ $(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f) $(DV_
 		$(abspath $<) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	+$(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-# Lane counts whose design is verilated apart from the testbench, as a library
-# without timing, with the 16-lane group modules as hierarchical blocks
-# (dv/tb/trg_hier.vlt). Verilated whole, the LANES = 256 design gives about
-# 1.4 GB of C++, because every lane instance gets its own copy of its code.
-DV_LIB_LANES ?= 256 64
-DV_CHECKERS = $(filter %_sva.sv %/trg_binds.sv,$(DV_TB))
-DV_LIB_VERILATOR = verilator --cc --assert --hierarchical --verilate-jobs $(DV_BUILD_JOBS) \
-	--output-split 20000 --output-groups 0 -Wno-fatal -Wno-lint -Wno-style
-dv_lib_dir = $(abspath $(dir $(1)))/dut
-
-$(foreach lanes,$(DV_LIB_LANES),$(BUILD)/l$(lanes)/Vtb): $(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a \
-		$(DV_TB) dv/tb/trg_hier.vlt $(wildcard rtl/*.sv rtl/*.f)
-	@mkdir -p $(@D)
-	@rm -f $@
-	$(DV_LIB_VERILATOR) --top-module trg_top -GLANES=$* --Mdir $(call dv_lib_dir,$@) \
-		--lib-create trg_dut dv/tb/trg_hier.vlt $(DV_RTL) $(DV_CHECKERS) \
-		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-	+$(DV_COMPILE) -C $(call dv_lib_dir,$@) -f Vtrg_top.mk >> $(@D)/build.log 2>&1 || \
-		(tail -40 $(@D)/build.log; exit 1)
-	$(DV_VERILATOR) +define+TRG_DUT_LIB --top-module tb_top -GLANES=$* --Mdir $(@D) -o Vtb \
-		$(DV_RTL) $(filter-out $(DV_CHECKERS),$(DV_TB)) $(call dv_lib_dir,$@)/trg_dut.sv \
-		$(abspath $<) $(call dv_lib_dir,$@)/libtrg_dut.a $$(ls $(call dv_lib_dir,$@)/*/lib*.a) \
-		>> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-	+$(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-
 build-256: $(BUILD)/l256/Vtb
 build-16: $(BUILD)/l16/Vtb
 

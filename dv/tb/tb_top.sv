@@ -21,14 +21,9 @@ module tb_top;
   logic [2*LANES*16-1:0] out_data;
   logic [LANES-1:0]      out_pilot;
 
-  // large models link the design as a separately verilated library
-`ifdef TRG_DUT_LIB
-  trg_dut dut (
-`else
   trg_top #(
       .LANES(LANES)
   ) dut (
-`endif
       .clk      (bus.clk),
       .rst_n    (bus.rst_n),
       .presetn  (bus.presetn),
