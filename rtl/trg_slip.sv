@@ -141,10 +141,10 @@ module trg_slip
   for (genvar pol = 0; pol < 2; pol++) begin : g_step_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
       trg_slip_step #(
-          .GROUP(GROUP),
-          .FIRST(group * GROUP)
+          .GROUP(GROUP)
       ) u_step (
           .clk(clk),
+          .first(LANE_W'(group * GROUP)),
           .idx(fine.idx[pol][group*GROUP+:GROUP]),
           .idx_before((group == 0) ? idx_context[pol] : fine.idx[pol][(group*GROUP+LANES-1)%LANES]),
           .restart((group == 0) && word.restart),
@@ -195,9 +195,9 @@ module trg_slip
   for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
       trg_slip_scan #(
-          .GROUP(GROUP),
-          .FIRST(group * GROUP)
+          .GROUP(GROUP)
       ) u_scan (
+          .first           (LANE_W'(group * GROUP)),
           .turn            (turn[pol][group*GROUP+:GROUP]),
           .peak            (peak[pol][group*GROUP+:GROUP]),
           .tail            (tail[pol][group*GROUP+:GROUP]),

@@ -1,9 +1,9 @@
 module trg_slip_scan
   import trg_slip_pkg::*;
 #(
-    parameter int GROUP = 16,
-    parameter int FIRST = 0
+    parameter int GROUP = 16
 ) (
+    input  logic  [LANE_W-1:0]      first,
     input  logic  [ GROUP-1:0][1:0] turn,
     input  peak_t [ GROUP-1:0]      peak,
     input  tail_t [ GROUP-1:0]      tail,
@@ -62,7 +62,7 @@ module trg_slip_scan
       if (pilot[lane]) begin
         pilot_peak |= peak[lane];
         pilot_local |= turn[lane];
-        pilot_lane |= LANE_W'(FIRST + lane);
+        pilot_lane |= first | LANE_W'(lane);
       end
     end
     pilot_turn  = has_pilot ? pilot_local + turn_carry : 2'd0;

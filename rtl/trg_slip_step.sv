@@ -2,18 +2,18 @@ module trg_slip_step
   import trg_pkg::*;
   import trg_slip_pkg::*;
 #(
-    parameter int GROUP = 16,
-    parameter int FIRST = 0
+    parameter int GROUP = 16
 ) (
-    input  logic                         clk,
-    input  logic  [GROUP-1:0][IDX_W-1:0] idx,
-    input  logic  [IDX_W-1:0]            idx_before,
-    input  logic                         restart,
-    input  logic  [GROUP-1:0]            pilot,
-    input  logic                         head,
-    output logic  [GROUP-1:0][      1:0] turn,
-    output peak_t [GROUP-1:0]            peak,
-    output tail_t [GROUP-1:0]            tail
+    input  logic                          clk,
+    input  logic  [LANE_W-1:0]            first,
+    input  logic  [ GROUP-1:0][IDX_W-1:0] idx,
+    input  logic  [ IDX_W-1:0]            idx_before,
+    input  logic                          restart,
+    input  logic  [ GROUP-1:0]            pilot,
+    input  logic                          head,
+    output logic  [ GROUP-1:0][      1:0] turn,
+    output peak_t [ GROUP-1:0]            peak,
+    output tail_t [ GROUP-1:0]            tail
 );
   localparam int DELTA_W = IDX_W + 1;
   localparam int LEVELS = $clog2(GROUP);
@@ -55,12 +55,13 @@ module trg_slip_step
   end
 
   // scans within the group, free of the carries
+  // first is a multiple of GROUP, so an OR places the lane number without an adder
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       turn_level[0][lane] = turn_next[lane];
       peak_level[0][lane].head = (lane == 0) ? head : pilot[(lane+GROUP-1)%GROUP];
       peak_level[0][lane].value = step_next[lane];
-      peak_level[0][lane].index = LANE_W'(FIRST + lane);
+      peak_level[0][lane].index = first | LANE_W'(lane);
       tail_level[0][lane] = '{ends: pilot[lane], value: step_next[lane]};
     end
   end
