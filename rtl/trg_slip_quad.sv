@@ -36,4 +36,6 @@ module trg_slip_quad #(
   always_ff @(posedge clk) begin
     quad <= quad_next;
   end
+
+  /*verilator hier_block*/
 endmodule
