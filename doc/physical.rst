@@ -270,6 +270,51 @@ derotation and their sums make up most of it, and 680 flip-flops per lane
 are the quadrant hold, which at LANES = 16 is 17 stages deep and at
 LANES = 256 two stages.
 
+trg_slip
+~~~~~~~~
+
+The lane logic of trg_slip is built from three 16-lane group modules:
+``trg_slip_step`` (fine index steps and the scans within the group),
+``trg_slip_scan`` (the group's scans joined with the carries from the other
+groups) and ``trg_slip_quad`` (the quadrant of each lane). Every instance of
+a group module has the same parameters. The index of the group's first lane
+is an input port, tied to a constant by the parent, so synthesis with
+``SYNTH_HIERARCHICAL`` maps each group module once at any lane count. The
+group modules have plain ports and are never reached by a hierarchical
+reference, and they carry Verilator's ``hier_block`` mark, so a model built
+with ``--hierarchical`` compiles each of them once.
+
+The logic that spans the word stays in ``trg_slip`` itself. Its depth grows
+with the lane count, and at LANES = 16, where the word is a single group, it
+is at its shallowest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Stage
+     - Registers at the end
+     - Logic that spans the word at LANES = 256
+   * - 1
+     - Fine index steps and the scans within each group
+     - None
+   * - 2
+     - Pilot views, lane results, segment context
+     - Carries across the 16 groups (four levels of the prefix), their
+       fan-out to every lane of the group, and the pilot selection among the
+       groups
+   * - 3 to 2 + LOOK
+     - Look-ahead views
+     - None
+   * - 3 + LOOK
+     - Quadrants, slip flags and counts
+     - Decisions over the 8 pilot slots, the fan-out of the decided offsets
+       to the 16 quadrant groups, and the sum of the corrected symbols
+
+LOOK is one word at LANES = 256. ``make synth`` has not yet timed trg_slip
+at LANES = 256 (see below), so stages 2 and 3 + LOOK are timed only at their
+LANES = 16 depth.
+
 ``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
 reached the final stage with no router DRC violations. The cell counts
 include the wrapper registers and the buffers and clock tree inserted by the
