@@ -304,12 +304,17 @@ is at its shallowest.
        fan-out to every lane of the group, and the pilot selection among the
        groups
    * - 3 to 2 + LOOK
-     - Look-ahead views
+     - Look-ahead views, and in stage 3 the symbols corrected per pilot
+       slot
      - None
    * - 3 + LOOK
      - Quadrants, slip flags and counts
      - Decisions over the 8 pilot slots, the fan-out of the decided offsets
        to the 16 quadrant groups, and the sum of the corrected symbols
+
+The symbols that a slip at each pilot would correct are counted from the
+slot's lane and step location in stage 3, so that the subtraction does not
+follow the carries and the pilot selection in stage 2.
 
 LOOK is one word at LANES = 256. ``make synth`` has not yet timed trg_slip
 at LANES = 256 (see below), so stages 2 and 3 + LOOK are timed only at their

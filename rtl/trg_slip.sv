@@ -21,6 +21,7 @@ module trg_slip
   localparam int NPILOT_W = $clog2(NSLOT + 1);
   localparam int NCOUNT_W = 4;
   localparam int CORR_W = 10;
+  localparam int SUM_W = $clog2(LANES + 128) + 1;
 
   // word fields needed after the step stage
   typedef struct packed {
@@ -53,13 +54,12 @@ module trg_slip
 
   // what the quadrant stage needs from this one
   typedef struct packed {
-    logic                               blind;
-    logic [1:0][1:0]                    base;
-    logic [1:0]                         early;
-    logic [1:0][NSLOT-1:0][COUNT_W-1:0] count;
-    logic [NGROUP-1:0]                  has;
-    logic [NGROUP-1:0][POS_W-1:0]       pos;
-    logic [NGROUP-1:0][NPILOT_W-1:0]    rank;
+    logic                            blind;
+    logic [1:0][1:0]                 base;
+    logic [1:0]                      early;
+    logic [NGROUP-1:0]               has;
+    logic [NGROUP-1:0][POS_W-1:0]    pos;
+    logic [NGROUP-1:0][NPILOT_W-1:0] rank;
   } hold_t;
 
   // unused word fields
@@ -245,13 +245,15 @@ module trg_slip
   end
 
   // pilot slots, candidates and the open segment
-  logic [1:0][ NSLOT-1:0][        1:0] cand;
-  logic [1:0][ NSLOT-1:0]              pass;
-  logic [1:0][ NSLOT-1:0][COUNT_W-1:0] count;
-  logic [1:0][       1:0]              base;
-  logic [1:0][STEP_W-1:0]              lead;
+  logic [1:0][  NSLOT-1:0][       1:0] cand;
+  logic [1:0][  NSLOT-1:0]             pass;
+  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_lane;
+  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_index;
+  logic [1:0][COUNT_W-1:0]             open_count;
+  logic [1:0][        1:0]             base;
+  logic [1:0][ STEP_W-1:0]             lead;
   logic [1:0]                          early;
-  logic [1:0][STEP_W-1:0]              trail;
+  logic [1:0][ STEP_W-1:0]             trail;
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_pilot_pol
     trg_slip_pilot #(
@@ -279,7 +281,9 @@ module trg_slip
         .base       (base[pol]),
         .cand       (cand[pol]),
         .pass       (pass[pol]),
-        .count      (count[pol]),
+        .slot_lane  (slot_lane[pol]),
+        .slot_index (slot_index[pol]),
+        .open_count (open_count[pol]),
         .lead       (lead[pol]),
         .early      (early[pol]),
         .trail      (trail[pol])
@@ -374,7 +378,6 @@ module trg_slip
           blind: head.blind,
           base: base,
           early: early,
-          count: count,
           has: head.has,
           pos: head.pos,
           rank: head.rank
@@ -404,6 +407,44 @@ module trg_slip
       .clk (clk),
       .din (lane_in),
       .dout(lane_hold)
+  );
+
+  // symbols corrected per slot, counted a stage later to keep the adders off the carry path
+  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] span_lane;
+  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] span_index;
+  logic [1:0][COUNT_W-1:0]              span_open;
+  logic [1:0]                           span_early;
+  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count_next;
+  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count;
+
+  always_ff @(posedge clk) begin
+    span_lane  <= slot_lane;
+    span_index <= slot_index;
+    span_open  <= open_count;
+    span_early <= early;
+  end
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        count_next[pol][slot] = COUNT_W'(SUM_W'(span_lane[pol][slot]) + SUM_W'(1) -
+                                         SUM_W'(span_index[pol][slot]));
+      end
+
+      // the first segment reaches back into the words before when its largest step lies there
+      if (span_early[pol]) begin
+        count_next[pol][0] = COUNT_W'(SUM_W'(span_lane[pol][0]) + SUM_W'(1) + SUM_W'(span_open[pol]));
+      end
+    end
+  end
+
+  trg_delay #(
+      .W    (2 * NSLOT * COUNT_W),
+      .DEPTH(LOOK)
+  ) u_count_hold (
+      .clk (clk),
+      .din (count_next),
+      .dout(count)
   );
 
   // quadrants
@@ -478,7 +519,7 @@ module trg_slip
       corr_count_next[pol] = '0;
       for (int slot = 0; slot < NSLOT; slot++) begin
         slip_count_next[pol] += NCOUNT_W'(accept[pol][slot]);
-        if (accept[pol][slot]) corr_count_next[pol] += CORR_W'(hold.count[pol][slot]);
+        if (accept[pol][slot]) corr_count_next[pol] += CORR_W'(count[pol][slot]);
       end
     end
   end

@@ -7,32 +7,34 @@ module trg_slip_pilot
     localparam int NGROUP   = (LANES < 16) ? 1 : LANES / 16,
     localparam int NPILOT_W = $clog2(NSLOT + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             valid,
-    input  logic                             restart,
-    input  logic                             cut,
-    input  logic                             last_pilot,
-    input  logic [NPILOT_W-1:0]              npilot,
-    input  logic [   MAG_W-1:0]              floor,
-    input  logic [   NSLOT-1:0][ NGROUP-1:0] pick,
-    input  logic [   NSLOT-1:0][        1:0] pquad,
-    input  logic [   NSLOT-1:0][        1:0] pval,
-    input  logic [   NSLOT-1:0][  MAG_W-1:0] pmag,
-    input  logic [  NGROUP-1:0][ LANE_W-1:0] group_lane,
-    input  logic [  NGROUP-1:0][        1:0] group_turn,
-    input  logic [  NGROUP-1:0][ STEP_W-1:0] group_value,
-    input  logic [  NGROUP-1:0][ LANE_W-1:0] group_index,
-    input  logic [  STEP_W-1:0]              last_value,
-    input  logic [  LANE_W-1:0]              last_index,
-    input  logic [         1:0]              turn_word,
-    output logic [         1:0]              base,
-    output logic [   NSLOT-1:0][        1:0] cand,
-    output logic [   NSLOT-1:0]              pass,
-    output logic [   NSLOT-1:0][COUNT_W-1:0] count,
-    output logic [  STEP_W-1:0]              lead,
-    output logic                             early,
-    output logic [  STEP_W-1:0]              trail
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            valid,
+    input  logic                            restart,
+    input  logic                            cut,
+    input  logic                            last_pilot,
+    input  logic [NPILOT_W-1:0]             npilot,
+    input  logic [   MAG_W-1:0]             floor,
+    input  logic [   NSLOT-1:0][NGROUP-1:0] pick,
+    input  logic [   NSLOT-1:0][       1:0] pquad,
+    input  logic [   NSLOT-1:0][       1:0] pval,
+    input  logic [   NSLOT-1:0][ MAG_W-1:0] pmag,
+    input  logic [  NGROUP-1:0][LANE_W-1:0] group_lane,
+    input  logic [  NGROUP-1:0][       1:0] group_turn,
+    input  logic [  NGROUP-1:0][STEP_W-1:0] group_value,
+    input  logic [  NGROUP-1:0][LANE_W-1:0] group_index,
+    input  logic [  STEP_W-1:0]             last_value,
+    input  logic [  LANE_W-1:0]             last_index,
+    input  logic [         1:0]             turn_word,
+    output logic [         1:0]             base,
+    output logic [   NSLOT-1:0][       1:0] cand,
+    output logic [   NSLOT-1:0]             pass,
+    output logic [   NSLOT-1:0][LANE_W-1:0] slot_lane,
+    output logic [   NSLOT-1:0][LANE_W-1:0] slot_index,
+    output logic [ COUNT_W-1:0]             open_count,
+    output logic [  STEP_W-1:0]             lead,
+    output logic                            early,
+    output logic [  STEP_W-1:0]             trail
 );
   localparam int SUM_W = $clog2(LANES + 128) + 1;
 
@@ -40,11 +42,8 @@ module trg_slip_pilot
   logic [ STEP_W-1:0]             peak_context;
   logic [COUNT_W-1:0]             count_context;
   logic [ STEP_W-1:0]             open_peak;
-  logic [COUNT_W-1:0]             open_count;
-  logic [  NSLOT-1:0][LANE_W-1:0] slot_lane;
   logic [  NSLOT-1:0][       1:0] slot_turn;
   logic [  NSLOT-1:0][STEP_W-1:0] slot_value;
-  logic [  NSLOT-1:0][LANE_W-1:0] slot_index;
   logic [COUNT_W-1:0]             last_count;
   logic [COUNT_W-1:0]             trail_count;
   logic [        1:0]             turn_end;
@@ -68,16 +67,12 @@ module trg_slip_pilot
           slot_index[slot] |= group_index[group];
         end
       end
-      cand[slot]  = pquad[slot] - code_quadrant(pval[slot]) - base - slot_turn[slot];
-      pass[slot]  = pmag[slot] >= floor;
-      count[slot] = COUNT_W'(SUM_W'(slot_lane[slot]) + SUM_W'(1) - SUM_W'(slot_index[slot]));
+      cand[slot] = pquad[slot] - code_quadrant(pval[slot]) - base - slot_turn[slot];
+      pass[slot] = pmag[slot] >= floor;
     end
 
     lead  = (npilot != '0) ? slot_value[0] : last_value;
     early = lead <= open_peak;
-
-    // the first segment reaches back into the words before when its largest step lies there
-    if (early) count[0] = COUNT_W'(SUM_W'(slot_lane[0]) + SUM_W'(1) + SUM_W'(open_count));
   end
 
   // open segment at the end of the word
