@@ -318,7 +318,9 @@ follow the carries and the pilot selection in stage 2.
 
 LOOK is one word at LANES = 256. ``make synth`` has not yet timed trg_slip
 at LANES = 256 (see below), so stages 2 and 3 + LOOK are timed only at their
-LANES = 16 depth.
+LANES = 16 depth. The trg_slip row of the results above was measured before
+the first lane became a port and before the count moved to stage 3, and it
+has not been measured again since.
 
 ``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
 reached the final stage with no router DRC violations. The cell counts
