@@ -36,6 +36,4 @@ module trg_slip_quad #(
   always_ff @(posedge clk) begin
     quad <= quad_next;
   end
-
-  /*verilator hier_block*/
 endmodule

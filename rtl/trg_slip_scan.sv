@@ -79,6 +79,4 @@ module trg_slip_scan
 
   assign last_value = joined[GROUP-1].value;
   assign last_index = joined[GROUP-1].index;
-
-  /*verilator hier_block*/
 endmodule

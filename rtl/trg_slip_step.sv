@@ -94,6 +94,4 @@ module trg_slip_step
     peak <= peak_level[LEVELS];
     tail <= tail_level[LEVELS];
   end
-
-  /*verilator hier_block*/
 endmodule
