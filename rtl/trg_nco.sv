@@ -25,6 +25,7 @@ module trg_nco
 );
   localparam int GROUP = (LANES < 16) ? LANES : 16;
   localparam int GROUPS = LANES / GROUP;
+  localparam int INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   // lane scales j * inc with j below GROUP
   localparam int SCALE_W = INC_W + $clog2(GROUP);
   localparam int RING = 32;
@@ -114,14 +115,14 @@ module trg_nco
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     trg_fo_lanes #(
-        .LANES      (LANES),
-        .GROUP      (GROUP),
-        .GROUP_INDEX(group),
-        .INC_W      (INC_W),
-        .SCALE_W    (SCALE_W)
+        .LANES  (LANES),
+        .GROUP  (GROUP),
+        .INC_W  (INC_W),
+        .SCALE_W(SCALE_W)
     ) u_lanes (
         .clk           (clk),
         .rst_n         (rst_n),
+        .group_index   (INDEX_W'(group)),
         .acc_valid     (acc_valid),
         .inc_ahead_next(inc_queue[AHEAD-1]),
         .scale_next    (scale_next),
