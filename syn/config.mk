@@ -11,6 +11,9 @@ export SDC_FILE           = $(TRG_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL ?= 1
+# slang copies a module for every instance unless instance caching is on, so
+# without it each of the 16 groups of a full-size unit is mapped on its own
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
 export ADDER_MAP_FILE     =
 
 # the sine tables are read-only and map to logic; no RAM is inferred

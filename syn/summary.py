@@ -29,6 +29,30 @@ def lanes_of(work_dir):
     return "-"
 
 
+def flow_usage(path):
+    """Wall seconds and peak resident megabytes of one timed flow call."""
+    wall = peak = None
+    with open(path) as report:
+        for line in report:
+            line = line.strip()
+            if line.startswith("Command exited with non-zero status"):
+                raise ValueError(os.path.basename(path) + ": " + line)
+            if line.startswith("Elapsed (wall clock) time"):
+                seconds = 0.0
+                for part in line.split(": ", 1)[1].split(":"):
+                    seconds = seconds * 60 + number(part)
+                wall = seconds
+            elif line.startswith("Maximum resident set size (kbytes)"):
+                peak = number(line.split(": ", 1)[1]) / 1024
+    if wall is None or peak is None:
+        raise ValueError(os.path.basename(path) + ": no wall time or peak memory")
+    return wall, peak
+
+
+def clock(seconds):
+    return "%d:%02d:%02d" % (seconds // 3600, seconds // 60 % 60, seconds % 60)
+
+
 def synth_table(syn_dir, units):
     failed = []
     rows = []
@@ -49,21 +73,30 @@ def synth_table(syn_dir, units):
             for key in ("unit_cells", "unit_area", "worst_slack", "tns"):
                 if key not in fields:
                     raise ValueError(key)
+            for key in ("worst_start", "worst_end"):
+                if key not in names:
+                    raise ValueError(key)
             if fields["unit_cells"] <= 0:
                 raise ValueError("no cells")
+            if os.path.getsize(os.path.join(unit_dir, "paths.rpt")) == 0:
+                raise ValueError("empty paths.rpt")
+            synth_wall, synth_peak = flow_usage(os.path.join(unit_dir, "synth_time.txt"))
+            sta_wall, sta_peak = flow_usage(os.path.join(unit_dir, "sta_time.txt"))
         except (OSError, ValueError) as error:
             failed.append(unit)
-            rows.append((unit, lanes, "FAIL", "", "", "", "", str(error)))
+            rows.append((unit, lanes, "FAIL", "", "", "", "", "", "", "", str(error)))
             continue
         per_lane = "%.0f" % (fields["unit_cells"] / int(lanes)) if lanes != "-" else "-"
         rows.append((unit, lanes, "%d" % fields["unit_cells"], per_lane,
                      "%.0f" % fields["unit_area"], "%.1f" % fields["worst_slack"],
-                     "%.1f" % fields["tns"], os.path.join(unit_dir, "paths.rpt")))
-        paths.append((unit, names.get("worst_start", "-"), names.get("worst_end", "-")))
-    header = ("unit", "lanes", "cells", "per_lane", "area_um2", "wns_ps", "tns_ps", "paths")
-    widths = [max(len(row[i]) for row in rows + [header]) for i in range(7)]
+                     "%.1f" % fields["tns"], clock(synth_wall), clock(sta_wall),
+                     "%.0f" % max(synth_peak, sta_peak), os.path.join(unit_dir, "paths.rpt")))
+        paths.append((unit, names["worst_start"], names["worst_end"]))
+    header = ("unit", "lanes", "cells", "per_lane", "area_um2", "wns_ps", "tns_ps",
+              "synth_wall", "sta_wall", "peak_mb", "paths")
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header) - 1)]
     for row in [header] + rows:
-        print("  ".join(row[i].ljust(widths[i]) for i in range(7)) + "  " + row[7])
+        print("  ".join(row[i].ljust(widths[i]) for i in range(len(widths))) + "  " + row[-1])
     if paths:
         print()
         header = ("unit", "worst_start", "worst_end")

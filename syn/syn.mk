@@ -16,7 +16,9 @@ SYN_LAUNCH ?=
 SYN_FLOW_ARGS ?= ABC_AREA=1 SYNTH_MINIMUM_KEEP_SIZE=2000
 SYN_SRC = $(RTL_SRC) $(wildcard syn/wrap/*.sv) syn/config.mk syn/constraint.sdc syn/sta.tcl
 
-ORFS = $(SYN_LAUNCH) env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# wall time and peak memory of each flow call go to <step>_time.txt beside its log
+ORFS = $(SYN_LAUNCH) /usr/bin/time -v -o $(2)/$(1)_time.txt env MAKEFLAGS= $(MAKE) \
+	--no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) TRG_ROOT=$(CURDIR) NUM_CORES=$(SYN_CORES)
 
 # trg_csr has no lane count, trg_bps is run reduced
@@ -36,9 +38,9 @@ $(SYN_DIR)/%/sta.txt: $(SYN_SRC)
 	@slang --quiet -f $(RTL_F) $(wildcard syn/wrap/*.sv) --top $*_flat \
 		$(addprefix -G LANES=,$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES))) \
 		-Werror=width-trunc -Werror=width-expand > $(@D)/wrap.log 2>&1 || (cat $(@D)/wrap.log; exit 1)
-	@$(ORFS) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+	@$(call ORFS,synth,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
 		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) synth > $(@D)/flow.log 2>&1 || (tail -n 20 $(@D)/flow.log; exit 1)
-	@$(ORFS) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+	@$(call ORFS,sta,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
 		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) TRG_REPORT_DIR=$(@D) RUN_SCRIPT=$(abspath syn/sta.tcl) \
 		RUN_LOG_NAME_STEM=sta run > $(@D)/sta.log 2>&1 || (tail -n 20 $(@D)/sta.log; exit 1)
 	@test -s $@ || (echo "no STA summary for $*"; exit 1)
@@ -48,7 +50,7 @@ pnr:
 	@test -n "$(UNIT)" || (echo "pnr needs UNIT, one of: $(SYN_UNITS)"; exit 1)
 	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)
 	@echo "pnr $(UNIT) LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES))"
-	-@$(ORFS) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES)) \
+	-@$(call ORFS,pnr,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES)) \
 		WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
 	@python3 syn/summary.py pnr $(PNR_DIR)/$(UNIT) $(UNIT) > $(PNR_DIR)/$(UNIT)/summary.txt; \
 		status=$$?; cat $(PNR_DIR)/$(UNIT)/summary.txt; exit $$status
