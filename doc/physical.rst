@@ -29,6 +29,10 @@ Flow settings
    * - ``SYNTH_HIERARCHICAL``
      - 1
      - Keeps the 16-lane group modules as separate blocks.
+   * - ``SYNTH_SLANG_ARGS``
+     - ``--disable-instance-caching=false``
+     - Instances with the same module and parameters share one elaborated
+       body, so a group module is mapped once and not once per group.
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 5120
      - The quarter-wave sine table of ``trg_sincos`` is inferred as a
@@ -64,11 +68,25 @@ Synthesis and timing
 
 ``make synth`` runs the flow's synthesis step for each unit and then a
 static timing analysis of the synthesized netlist at the slow corner, before
-placement. By default the units run at LANES = 256, except ``trg_bps``,
-which runs at LANES = 16. ``trg_csr`` has no lane count. A reduced lane count
-times the same register-to-register stages as the full-size unit, but logic
-that spans the whole word (prefix scans, carries across 16-lane groups,
-selection among estimate intervals) is shallower than at LANES = 256.
+placement. The units run at LANES = 256 (``SYN_LANES``), so that logic that
+spans the whole word is timed at its full depth. ``trg_bps`` runs at
+``SYN_BPS_LANES``, which stays at 16 until a run of the unit at that size
+finishes. ``trg_csr`` has no lane count. One unit is run with, for example,
+``make synth SYN_UNITS=trg_pilot_est``. A reduced lane count times the same
+register-to-register stages as the full-size unit, but logic that spans the
+word (prefix scans, carries across 16-lane groups, selection among estimate
+intervals) is shallower than at LANES = 256.
+
+Synthesis keeps the hierarchy (``SYNTH_HIERARCHICAL``). Every group module
+has one parameter set within its unit, so it is synthesized once and all its
+instances share the netlist. A value that differs between the groups of a
+unit arrives on a port, such as the group index of ``trg_fo_lanes``, which
+sets the lane offset of the group's NCO phases. Without instance caching the
+slang front end copies the module body for every instance, so the groups of a
+unit would each be mapped on their own. With caching on, the flattened
+netlists of trg_ingress, trg_pilot_est and trg_fo_track (LANES = 64),
+trg_slip (LANES = 16) and trg_csr were proven equivalent by Yosys
+(``equiv_induct``) to those read without it.
 
 At full size the flow's default ABC script takes hours per unit, because
 every kept module is mapped with several rounds of delay optimization.
@@ -96,8 +114,9 @@ The results go to ``$(BUILD)/syn``:
    * - File
      - Content
    * - ``summary.txt``
-     - Cells, cells per lane, area, worst setup slack and total negative
-       slack per unit, then the start and end registers of each unit's
+     - Cells, cells per lane, area, worst setup slack, total negative slack,
+       wall time of the synthesis and timing steps and their larger peak
+       memory per unit, then the start and end registers of each unit's
        worst path
    * - ``<unit>/paths.rpt``
      - The ten worst setup paths of the unit, in full
@@ -105,9 +124,14 @@ The results go to ``$(BUILD)/syn``:
      - The same ten paths, one line each
    * - ``<unit>/sta.txt``
      - The figures that ``summary.txt`` is made from
+   * - ``<unit>/synth_time.txt``, ``<unit>/sta_time.txt``
+     - Wall time and peak resident memory of the synthesis and the timing
+       step, from ``/usr/bin/time -v``
 
-The target fails when a unit's synthesis or timing fails, or when its
-summary is missing or cannot be parsed.
+The target fails when a unit's synthesis or timing fails, or when a figure,
+the path report or a time record of the unit is missing or cannot be parsed.
+The time records are taken inside ``SYN_LAUNCH``, so a wait for a lock is
+not counted.
 
 .. list-table::
    :header-rows: 1
@@ -137,11 +161,98 @@ unless the final stage is reached with every figure present. Units are
 placed one at a time because the flow routes about 30,000 ASAP7 cells an
 hour and a unit past about 60,000 cells does not fit the layout machine.
 
-Results
--------
+Results at LANES = 256
+----------------------
 
-Each row is one run of the command given, from a clean build folder, with
-the default ``SYN_FLOW_ARGS``. Slack is the worst setup
+Each row names the command that measured it, run from a clean build folder
+with the default ``SYN_FLOW_ARGS`` and ``SYN_CORES=2``. Slack is the worst
+setup slack at the slow corner before placement. Wall time is that of the
+synthesis and the timing step together, and peak memory the larger of the
+two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 8 9 8 8 9 35
+
+   * - Unit
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - trg_ingress
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_ingress``
+   * - trg_pilot_est
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_pilot_est``
+   * - trg_fo_track
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_fo_track``
+   * - trg_interp
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_interp``
+   * - trg_bps
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
+   * - trg_slip
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_slip``
+   * - trg_comp
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_comp``
+   * - trg_csr
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - ``make synth SYN_UNITS=trg_csr``
+
+Results at reduced lane counts
+------------------------------
+
+These runs predate the shared group netlists and the group index port of
+``trg_fo_lanes``. Each row is one run of the command given, from a clean
+build folder, with the default ``SYN_FLOW_ARGS``. Slack is the worst setup
 slack at the slow corner before placement. Total negative slack was zero in
 every run.
 
@@ -348,13 +459,14 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for every unit. trg_fo_track was run at
-  LANES = 64 and every other unit at LANES = 16, because the larger runs
-  need more machine time than was available. Paths that span the word
-  (the estimate position match of trg_interp, the unwrapping scan of
-  trg_pilot_est, and the cross-group carry and offset broadcast of
-  trg_slip) are therefore timed only at their LANES = 16 depth, or
-  LANES = 64 for trg_fo_track.
+- ``make synth`` at LANES = 256 for every unit. The runs of trg_ingress,
+  trg_pilot_est, trg_fo_track and trg_csr were started but did not get
+  machine time before this revision, behind other full-size runs. Only the
+  earlier runs at LANES = 16 (trg_fo_track at 64) have figures, so paths
+  that span the word (the slot selection of trg_ingress, the estimate
+  position match of trg_interp, the wrap count of the unwrap in
+  trg_pilot_est, the lane NCO of trg_fo_track, and the cross-group carry and
+  offset broadcast of trg_slip) are timed only at that reduced depth.
 - ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
   the coarse optimization of Yosys after 35 minutes, and at no more than
   0.6 GB, when the run was stopped.
