@@ -70,8 +70,8 @@ Synthesis and timing
 static timing analysis of the synthesized netlist at the slow corner, before
 placement. The units run at LANES = 256 (``SYN_LANES``), so that logic that
 spans the whole word is timed at its full depth. ``trg_bps`` runs at
-``SYN_BPS_LANES``, which stays at 16 until a run of the unit at that size
-finishes. ``trg_csr`` has no lane count. One unit is run with, for example,
+``SYN_BPS_LANES``, which is 16 by default because no run of the unit has
+finished yet. ``trg_csr`` has no lane count. One unit is run with, for example,
 ``make synth SYN_UNITS=trg_pilot_est``. A reduced lane count times the same
 register-to-register stages as the full-size unit, but logic that spans the
 word (prefix scans, carries across 16-lane groups, selection among estimate
