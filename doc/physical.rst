@@ -191,20 +191,20 @@ two.
      -
      - ``make synth SYN_UNITS=trg_ingress``
    * - trg_pilot_est
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 198,983
+     - 777
+     - 23,154
+     - 686.6
+     - 0:01:56
+     - 1,049 MB
      - ``make synth SYN_UNITS=trg_pilot_est``
    * - trg_fo_track
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 154,117
+     - 602
+     - 20,898
+     - 797.3
+     - 0:01:42
+     - 917 MB
      - ``make synth SYN_UNITS=trg_fo_track``
    * - trg_interp
      - not run
@@ -239,13 +239,39 @@ two.
      -
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 8,796
+     - ``-``
+     - 1,188
+     - 824.9
+     - 0:01:01
+     - 317 MB
      - ``make synth SYN_UNITS=trg_csr``
+
+The rows with figures come from one run of ``make synth SYN_CORES=2`` with
+``SYN_UNITS`` set to those units. Every unit is synthesized and timed on its
+own, so the command of a row gives the same figures. Total negative slack
+was zero in each of them. The worst paths at LANES = 256 are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 40 45
+
+   * - Unit
+     - Start
+     - End
+   * - trg_pilot_est
+     - ``wrap_up_q`` (``trg_pilot_est_slope``)
+     - ``slope_err``, through the wrap count over all 16 estimates
+   * - trg_fo_track
+     - ``in_q``
+     - ``pending`` (``trg_fo_loop``)
+   * - trg_csr
+     - ``close_shift`` (``trg_csr_lock``)
+     - ``live`` (``trg_csr``), the counters
+
+In trg_fo_track the 16 groups of ``trg_fo_lanes`` share one mapped module,
+and no lane NCO path is among the ten worst. In trg_pilot_est the 16 pilot
+products and the 16 CORDIC instances share one mapped module each.
 
 Results at reduced lane counts
 ------------------------------
