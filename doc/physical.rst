@@ -183,12 +183,12 @@ two.
      - Peak memory
      - Measured by
    * - trg_ingress
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 173,536
+     - 678
+     - 43,100
+     - 368.2
+     - 0:14:32
+     - 1,119 MB
      - ``make synth SYN_UNITS=trg_ingress``
    * - trg_pilot_est
      - 198,983
@@ -259,6 +259,10 @@ was zero in each of them. The worst paths at LANES = 256 are these:
    * - Unit
      - Start
      - End
+   * - trg_ingress
+     - ``in_q``, the pilot offset of the active configuration
+     - ``pilots.sin_theta``, through the lane match, the slot selection over
+       the word and the sine table
    * - trg_pilot_est
      - ``wrap_up_q`` (``trg_pilot_est_slope``)
      - ``slope_err``, through the wrap count over all 16 estimates
@@ -485,14 +489,10 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for every unit. The runs of trg_ingress,
-  trg_pilot_est, trg_fo_track and trg_csr were started but did not get
-  machine time before this revision, behind other full-size runs. Only the
-  earlier runs at LANES = 16 (trg_fo_track at 64) have figures, so paths
-  that span the word (the slot selection of trg_ingress, the estimate
-  position match of trg_interp, the wrap count of the unwrap in
-  trg_pilot_est, the lane NCO of trg_fo_track, and the cross-group carry and
-  offset broadcast of trg_slip) are timed only at that reduced depth.
+- ``make synth`` at LANES = 256 for trg_interp, trg_bps, trg_slip and
+  trg_comp. Their paths that span the word (the estimate position match of
+  trg_interp, the cross-group carry and offset broadcast of trg_slip) are
+  timed only at the reduced depth of the runs below.
 - ``make synth`` for trg_bps. The complete unit at LANES = 16 was still in
   the coarse optimization of Yosys after 35 minutes, and at no more than
   0.6 GB, when the run was stopped.
