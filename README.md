@@ -86,7 +86,7 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 | AWGN penalty at BER 1e-2, phase noise off, LANES = 16 | at most 0.3 dB | pilot and BPS: QPSK 0.121, 16QAM 0.138, 64QAM 0.241 dB; blind: QPSK 0.101, 16QAM 0.200, 64QAM 0.496 dB (miss); pilot-only: QPSK 0.57, 16QAM 0.48, 64QAM 0.59 dB (miss) | `make perf PERF_LANES=16` |
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, LANES = 16 | reported | none in pilot and BPS mode; 34 (block 64, joint) to 3,066 (sliding 16, joint) per 10^6 symbols in blind mode, table in `doc/verification.rst` | `make perf PERF_LANES=16` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement | positive | +330 to +840 ps, every unit but trg_bps, at LANES = 16 (trg_fo_track at 64) | `make synth` (runs in `doc/physical.rst`) |
+| Slack at the slow corner before placement | positive | +368 to +825 ps at LANES = 256 for trg_ingress, trg_pilot_est, trg_fo_track and trg_csr; +330 to +840 ps for the other units but trg_bps at LANES = 16 | `make synth` (runs in `doc/physical.rst`) |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 144 BPS combinations; 33 of 35 configuration bins (the reserved estimation-mode and spacing codes were not seen on framed words of a passing test) | `make coverage` |
@@ -136,8 +136,9 @@ LANES = 16, because a full-size unit does not fit the layout machine.
   polarization, and the coincidence has not been explained.
 - `trg_comp` is about 6,300 cells per lane and polarization and `trg_interp`
   about 12,100 cells per lane at LANES = 16 (`make synth`), so they too are
-  far above what the full-size block can hold. `make synth` has not run at
-  LANES = 256 for any unit, nor at all for trg_bps, and `make pnr` has
+  far above what the full-size block can hold. `make synth` has run at
+  LANES = 256 only for trg_ingress, trg_pilot_est, trg_fo_track and
+  trg_csr, and not at all for trg_bps, and `make pnr` has
   finished for trg_csr and trg_pilot_est only.
 - Two adjacent pilots both received in the wrong quadrant confirm a false
   slip, or let a real one outlive one pilot, as the confirmation rule allows.
