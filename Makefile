@@ -52,4 +52,4 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/dv.mk
--include syn/syn.mk dv/formal/formal.mk dv/qloss.mk dv/coverage.mk
+-include syn/syn.mk dv/formal/formal.mk dv/qloss.mk dv/coverage.mk dv/gate/gate.mk

@@ -63,6 +63,9 @@ Running
      - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
      - The mutant table ``dv/mutants.tsv`` against its tests.
+   * - ``make gate``
+     - The synthesized netlist of the top at LANES = 4 against the model and
+       from X out of reset (below). Not part of CI.
 
 The main list is written for LANES = 256, where every word holds a whole
 number of pilot spacings. The Verilator model of the whole block at
@@ -212,6 +215,57 @@ joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
 magnitudes at and around the floor.
+
+Gate-level simulation
+---------------------
+
+``make gate`` synthesizes the whole top at LANES = 4, the smallest lane count
+of the design, and runs the netlist in two simulators. It is not part of CI,
+because it needs the OpenROAD flow scripts with the ASAP7 platform and takes
+far longer than the CI budget.
+
+Synthesis is the flow's synthesis step with ``syn/config.mk`` and
+``SYN_FLOW_ARGS``, as ``make synth`` runs a unit, but with ``trg_top`` as the
+top, whose ports are already flat. ``SYN_LAUNCH`` and ``SYN_CORES`` apply as
+there. The hierarchical netlist is simulated as the flow writes it, with only
+its top renamed to ``trg_top_gate``. It is not flattened, because Yosys needs
+more memory for that than for the synthesis of a small unit. Icarus reads the
+platform's cell models, in which every flip-flop starts at X. Verilator cannot
+read their UDP tables, so it gets the combinational models with the tables
+removed and ``dv/gate/DFFHQx4_ASAP7_75t_R.v`` for the one flip-flop that
+synthesis maps to. A netlist that uses another sequential cell therefore
+fails to build in Verilator. Netlists, logs and the flow's work area stay in
+``$(BUILD)/gate``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Check
+   * - ``format_16qam``, ``bps_16qam_pb_16_slide16_pol``
+     - Tests of the top-level list on the netlist, in Verilator. The
+       testbench is that of ``make test``, with ``dv/gate/trg_top.sv`` in
+       place of the RTL top and without the checkers bound into the RTL.
+       Every output word is compared with the bit-true model.
+   * - ``gate_fault``
+     - The first test with ``+GATE_FAULT``, which inverts bit 0 of
+       ``out_data`` between the netlist and the testbench. It must fail.
+   * - ``gate_reset``
+     - ``dv/gate/tb_gate_reset.sv`` in Icarus. Both resets are held low for
+       four cycles from X and released. From the first cycle after reset,
+       ``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
+       ``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench
+       reads ID (and checks its value), STATUS and an unmapped address (and
+       checks ``pslverr``) from the first cycle after reset without wait
+       states, then sends 64 words of known data and drains for 400 cycles.
+   * - ``gate_no_reset``
+     - The same bench with ``+NO_RESET``, which never asserts either reset.
+       It must fail.
+
+The target fails unless the test runs and ``gate_reset`` pass and both
+planted runs report their own failure. ``GATE_TESTS`` takes other labels of
+the top-level list in the form of ``dv/dv.mk``.
 
 Results
 -------
