@@ -258,13 +258,17 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
        ``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench
        reads ID (and checks its value), STATUS and an unmapped address (and
        checks ``pslverr``) from the first cycle after reset without wait
-       states, then sends 64 words of known data and drains for 400 cycles.
+       states, then runs idle for the latency plus 16 cycles. ``+WORDS=n``
+       sends n words of known data before that. A cycle with words in the
+       pipeline takes about a minute in Icarus at LANES = 4, so by default
+       none are sent.
    * - ``gate_no_reset``
      - The same bench with ``+NO_RESET``, which never asserts either reset.
        It must fail.
 
-The target fails unless the test runs and ``gate_reset`` pass and both
-planted runs report their own failure. ``GATE_TESTS`` takes other labels of
+``make gate`` runs ``make gate-test`` (Verilator) and ``make gate-reset``
+(Icarus). Each fails unless its real runs pass and its planted run reports its
+own failure. ``GATE_TESTS`` takes other labels of
 the top-level list in the form of ``dv/dv.mk``.
 
 Results

@@ -69,16 +69,25 @@ $(GATE_DIR)/reset.vvp: dv/gate/tb_gate_reset.sv $(GATE_NETLIST)
 gate_fields = $(subst :, ,$(subst $(comma), ,$(1)))
 gate_run = '$(1) $(GATE_RUN_TIME) $(GATE_DIR)/sim/Vtb +TEST=$(word 2,$(2)) +SEED=$(word 3,$(2)) \
 	$(wordlist 4,$(words $(2)),$(2)) $(3)'
-GATE_PLANTED = gate_fault gate_no_reset
-GATE_RUNS = $(foreach test,$(GATE_TESTS),$(call gate_run,$(firstword $(subst :, ,$(test))),$(call gate_fields,$(test)))) \
-	$(call gate_run,gate_fault,$(call gate_fields,$(firstword $(GATE_TESTS))),+GATE_FAULT) \
-	'gate_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp' \
+GATE_TEST_RUNS = $(foreach test,$(GATE_TESTS),$(call gate_run,$(firstword $(subst :, ,$(test))),$(call gate_fields,$(test)))) \
+	$(call gate_run,gate_fault,$(call gate_fields,$(firstword $(GATE_TESTS))),+GATE_FAULT)
+GATE_RESET_RUNS = 'gate_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp' \
 	'gate_no_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp +NO_RESET'
 
-gate: $(GATE_DIR)/sim/Vtb $(GATE_DIR)/reset.vvp
-	@echo $(GATE_PLANTED) > $(GATE_DIR)/planted.txt
-	@printf '%s\n' $(GATE_RUNS) | python3 scripts/verdict.py $(GATE_DIR)/logs --known $(GATE_DIR)/planted.txt \
+# runs, log folder, planted label
+define gate_verdict
+	@mkdir -p $(2); echo $(3) > $(2)/planted.txt
+	@printf '%s\n' $(1) | python3 scripts/verdict.py $(2) --known $(2)/planted.txt \
 		--jobs 2 --seconds $(GATE_SECONDS) --title "gate LANES=$(GATE_LANES)"
-	@for run in $(GATE_PLANTED); do \
-	  grep -q "^known $$run:" $(GATE_DIR)/logs/summary || { echo "$$run was not caught"; exit 1; }; \
-	done
+	@grep -q "^known $(3):" $(2)/summary || { echo "$(3) was not caught"; exit 1; }
+endef
+
+.PHONY: gate-test gate-reset
+
+gate-test: $(GATE_DIR)/sim/Vtb
+	$(call gate_verdict,$(GATE_TEST_RUNS),$(GATE_DIR)/logs_test,gate_fault)
+
+gate-reset: $(GATE_DIR)/reset.vvp
+	$(call gate_verdict,$(GATE_RESET_RUNS),$(GATE_DIR)/logs_reset,gate_no_reset)
+
+gate: gate-test gate-reset
