@@ -228,8 +228,8 @@ Synthesis is the flow's synthesis step with ``syn/config.mk`` and
 ``SYN_FLOW_ARGS``, as ``make synth`` runs a unit, but with ``trg_top`` as the
 top, whose ports are already flat. ``SYN_LAUNCH`` and ``SYN_CORES`` apply as
 there. The hierarchical netlist is simulated as the flow writes it, with only
-its top renamed to ``trg_top_gate``. It is not flattened, because Yosys needs
-more memory for that than for the synthesis of a small unit. Icarus reads the
+its top renamed to ``trg_top_gate``. It is not flattened, since neither
+simulator needs a flat netlist. Icarus reads the
 platform's cell models, in which every flip-flop starts at X. Verilator cannot
 read their UDP tables, so it gets the combinational models with the tables
 removed and ``dv/gate/DFFHQx4_ASAP7_75t_R.v`` for the one flip-flop that
@@ -268,8 +268,8 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
 
 ``make gate`` runs ``make gate-test`` (Verilator) and ``make gate-reset``
 (Icarus). Each fails unless its real runs pass and its planted run reports its
-own failure. ``GATE_TESTS`` takes other labels of
-the top-level list in the form of ``dv/dv.mk``.
+own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
+form of ``dv/dv.mk``.
 
 Results
 -------
