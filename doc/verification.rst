@@ -271,6 +271,34 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
 own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
 form of ``dv/dv.mk``.
 
+The runs below were made on the RTL of this revision. Times are wall clock on
+a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Result
+   * - ``make gate-synth`` (``SYN_CORES=2``)
+     - 675,857 cells, of which 129,331 flip-flops, 100,715 um2. 3,607 s,
+       peak 4.0 GB (the Yosys step).
+   * - Icarus build of ``make gate-reset``
+     - 628 s, peak 7.5 GB.
+   * - ``gate_reset``
+     - Every control output was 0 or 1 in all 192 cycles after reset, ID
+       read its value and STATUS read known. 686 s, peak 2.7 GB. That run
+       failed only on ``pslverr`` of the unmapped read, because the bench
+       then sampled the access phase in the same time step in which it
+       raised ``penable``. The bench now samples a quarter period later, and
+       has not yet been run on the netlist in that form.
+   * - ``gate_no_reset``
+     - Fails as planted, with unknown outputs in 165 of 192 cycles.
+   * - ``make gate-test``
+     - Not run. The Verilator build of the netlist was still in Verilator
+       itself after 50 minutes at 6.2 GB, so neither test on the netlist nor
+       ``gate_fault`` has a result yet.
+
 Results
 -------
 

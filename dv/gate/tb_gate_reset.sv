@@ -76,8 +76,10 @@ module tb_gate_reset;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  // control outputs, sampled in the middle of every cycle
+  // Outputs are sampled a quarter period after the falling edge, at which the
+  // inputs change, so that combinational outputs have settled.
   always @(negedge clk) begin
+    #0.5;
     cycle = cycle + 1;
     if (checking) begin
       checks = checks + 1;
@@ -107,8 +109,10 @@ module tb_gate_reset;
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
+    #0.5;
     while (pready !== 1'b1 && waits < 8) begin
       @(negedge clk);
+      #0.5;
       waits = waits + 1;
     end
     if (waits != 0) fail($sformatf("read of 0x%03h took %0d wait states", address, waits));
