@@ -63,6 +63,9 @@ Running
      - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
      - The mutant table ``dv/mutants.tsv`` against its tests.
+   * - ``make gate``
+     - The synthesized netlist of the top at LANES = 4 against the model and
+       from X out of reset (below). Not part of CI.
 
 The main list is written for LANES = 256, where every word holds a whole
 number of pilot spacings. The Verilator model of the whole block at
@@ -292,6 +295,89 @@ joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
 magnitudes at and around the floor.
+
+Gate-level simulation
+---------------------
+
+``make gate`` synthesizes the whole top at LANES = 4, the smallest lane count
+of the design, and runs the netlist in two simulators. It is not part of CI,
+because it needs the OpenROAD flow scripts with the ASAP7 platform and takes
+far longer than the CI budget.
+
+Synthesis is the flow's synthesis step with ``syn/config.mk`` and
+``SYN_FLOW_ARGS``, as ``make synth`` runs a unit, but with ``trg_top`` as the
+top, whose ports are already flat. ``SYN_LAUNCH`` and ``SYN_CORES`` apply as
+there. The hierarchical netlist is simulated as the flow writes it, with only
+its top renamed to ``trg_top_gate``. It is not flattened, since neither
+simulator needs a flat netlist. Icarus reads the
+platform's cell models, in which every flip-flop starts at X. Verilator cannot
+read their UDP tables, so it gets the combinational models with the tables
+removed and ``dv/gate/DFFHQx4_ASAP7_75t_R.v`` for the one flip-flop that
+synthesis maps to. A netlist that uses another sequential cell therefore
+fails to build in Verilator. Netlists, logs and the flow's work area stay in
+``$(BUILD)/gate``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Check
+   * - ``format_16qam``, ``bps_16qam_pb_16_slide16_pol``
+     - Tests of the top-level list on the netlist, in Verilator. The
+       testbench is that of ``make test``, with ``dv/gate/trg_top.sv`` in
+       place of the RTL top and without the checkers bound into the RTL.
+       Every output word is compared with the bit-true model.
+   * - ``gate_fault``
+     - The first test with ``+GATE_FAULT``, which inverts bit 0 of
+       ``out_data`` between the netlist and the testbench. It must fail.
+   * - ``gate_reset``
+     - ``dv/gate/tb_gate_reset.sv`` in Icarus. Both resets are held low for
+       four cycles from X and released. From the first cycle after reset,
+       ``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
+       ``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench
+       reads ID (and checks its value), STATUS and an unmapped address (and
+       checks ``pslverr``) from the first cycle after reset without wait
+       states, then runs idle for the latency plus 16 cycles. ``+WORDS=n``
+       sends n words of known data before that. A cycle with words in the
+       pipeline takes about a minute in Icarus at LANES = 4, so by default
+       none are sent.
+   * - ``gate_no_reset``
+     - The same bench with ``+NO_RESET``, which never asserts either reset.
+       It must fail.
+
+``make gate`` runs ``make gate-test`` (Verilator) and ``make gate-reset``
+(Icarus). Each fails unless its real runs pass and its planted run reports its
+own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
+form of ``dv/dv.mk``.
+
+The runs below were made on the RTL of this revision. Times are wall clock on
+a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Result
+   * - ``make gate-synth`` (``SYN_CORES=2``)
+     - 675,857 cells, of which 129,331 flip-flops, 100,715 um2. 3,607 s,
+       peak 4.0 GB (the Yosys step).
+   * - Icarus build of ``make gate-reset``
+     - 628 s, peak 7.5 GB.
+   * - ``gate_reset``
+     - Every control output was 0 or 1 in all 192 cycles after reset, ID
+       read its value and STATUS read known. 686 s, peak 2.7 GB. That run
+       failed only on ``pslverr`` of the unmapped read, because the bench
+       then sampled the access phase in the same time step in which it
+       raised ``penable``. The bench now samples a quarter period later, and
+       has not yet been run on the netlist in that form.
+   * - ``gate_no_reset``
+     - Fails as planted, with unknown outputs in 165 of 192 cycles.
+   * - ``make gate-test``
+     - Not run. The Verilator build of the netlist was still in Verilator
+       itself after 50 minutes at 6.2 GB, so neither test on the netlist nor
+       ``gate_fault`` has a result yet.
 
 Results
 -------
