@@ -148,7 +148,8 @@ The following rules were settled while the specification was written.
        first confirmed pilot.
    * - Confirming pilot cut off
      - Where a gap, a restart or the floor removes the confirming pilot, the
-       pilot decides alone, so no slip outlives the next pilot.
+       pilot decides alone, so no slip outlives the next right pilot (see
+       the limits of the slip rule in the algorithm chapter).
    * - Lock flag
      - The flag of word n is the state after word n - K_FLAG, because the
        window sums of a word end several clocks after its output stage.

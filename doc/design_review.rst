@@ -37,13 +37,13 @@ First round
      - critical
      - About 200 cells per lane-phase, 16-lane group modules, hierarchical
        synthesis, layout unit by unit.
-     - ``make synth`` per unit (physical design chapter). trg_bps has no
-       area figure: its ``make synth`` run at LANES = 16 did not finish, and
-       a count from the RTL gives about 154 flip-flops per lane-phase, so the
-       budget is not met (known issue). The previous form of its window
-       stage mapped to about 980 cells per lane-phase. trg_comp is about
-       6,300 cells per lane and polarization and trg_interp about 12,100
-       cells per lane at LANES = 16, so BPS is not the only large unit.
+     - ``make synth`` per unit at LANES = 256 (physical design chapter),
+       with each group module mapped once. The budget is not met (known
+       issue): plain Yosys mappings at the LANES = 256 parameters give 391
+       cells per lane-phase for the trg_bps lane and 274 for its window
+       module, and trg_bps has no ``make synth`` figure. trg_interp_group
+       maps to about 11,000 cells per lane and trg_comp_group to about
+       4,550 per lane and polarization, so BPS is not the only large unit.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols; in pilot and BPS mode every declared slip was false.
@@ -89,20 +89,20 @@ First round
      - ``freq16_noise_s128`` at LANES = 16 (a noise-only stretch, then
        +200 MHz at S = 128: FREQ stays within range and lock returns), and
        ``freq_noise_s128`` with 6000 noise-only words on the LANES = 256
-       model, last run with the pilot-only trg_bps.
+       model, passing with the complete trg_bps.
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
      - Unwrap and slope error leave the payload path; carry-save trees in
        BPS; 30 clocks.
-     - The latency checker of every test (30 clocks at LANES = 256 when the
-       tree had the pilot-only trg_bps of the same stage count; 62 clocks at
-       LANES = 16 now). Slack at the slow corner before placement
-       (``make synth``, LANES = 16, trg_fo_track at 64): trg_ingress +567 ps,
-       trg_pilot_est +697 ps, trg_fo_track +840 ps, trg_interp +479 ps,
-       trg_slip +330 ps, trg_comp +486 ps, trg_csr +825 ps. trg_bps did not
-       finish; its window stage has one carry-propagate add per lane and
-       phase, but its rotation and distance stages chain several.
+     - The latency checker of every test (30 clocks at LANES = 256 with the
+       complete trg_bps in ``make test DV_LANES=256`` and
+       ``make perf PERF_LANES=256``; 62 clocks at LANES = 16). Slack at the
+       slow corner before placement at LANES = 256 (``make synth``):
+       trg_ingress +368 ps, trg_pilot_est +687 ps, trg_fo_track +797 ps,
+       trg_csr +825 ps, and trg_slip -192 ps on its cross-group carry
+       (known issue). trg_interp, trg_comp and trg_bps were not timed at
+       LANES = 256.
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.
@@ -124,9 +124,9 @@ First round
      - minor
      - One 32-entry table in pi/64 steps shared by BPS and the final
        derotation.
-     - ``rotation_table`` reaches only index 16 in pilot-only mode; the
-       ``bps_*`` tests reach the other entries once the complete BPS unit
-       lands (known issue).
+     - ``rotation_table`` reaches index 16 in pilot-only mode, and
+       ``bps_walk`` with the ``bps_*`` tests reaches the test angles of all
+       144 BPS settings (``make coverage``).
    * - 12
      - After a restart the first word's estimate differences span 192
        symbols, which needed a divide.

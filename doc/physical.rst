@@ -223,12 +223,12 @@ two.
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 304,721
+     - 1,190
+     - 33,622
+     - -192.0
+     - 0:13:37
+     - 1,567 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - not run
@@ -247,10 +247,18 @@ two.
      - 317 MB
      - ``make synth SYN_UNITS=trg_csr``
 
-The rows with figures come from one run of ``make synth SYN_CORES=2`` with
-``SYN_UNITS`` set to those units. Every unit is synthesized and timed on its
+The rows of trg_ingress, trg_pilot_est, trg_fo_track and trg_csr come from
+one run of ``make synth SYN_CORES=2`` with ``SYN_UNITS`` set to those units,
+and the row of trg_slip from a later run with ``SYN_CORES=3`` beside other
+work. trg_slip misses the clock at LANES = 256 (total negative slack
+-7,225 ps). Its worst path starts at the peak register of a step group,
+runs through the cross-group carry of the peak and the scan of the last
+group, and ends at the peak context register of the pilot stage, so the
+cross-group carry, which is a chain over the 16 groups, needs a shorter
+form or a register stage of its own. This is a known issue and was not
+fixed in the RTL. Every unit is synthesized and timed on its
 own, so the command of a row gives the same figures. Total negative slack
-was zero in each of them. The worst paths at LANES = 256 are these:
+was zero in each of the first four. The worst paths at LANES = 256 are these:
 
 .. list-table::
    :header-rows: 1
@@ -719,10 +727,9 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for trg_interp, trg_bps, trg_slip and
-  trg_comp. Their paths that span the word (the estimate position match of
-  trg_interp, the cross-group carry and offset broadcast of trg_slip) are
-  timed only at the reduced depth of the runs below.
+- ``make synth`` at LANES = 256 for trg_interp, trg_bps and trg_comp. The
+  estimate position match and interval selection of trg_interp are timed
+  only at the reduced depth of the runs below.
 - ``make synth`` for trg_bps and for its group modules. The runs of the
   group modules at LANES = 256 and of the unit at LANES = 16 waited 80
   minutes for the machine's synthesis slot without starting and were
@@ -742,5 +749,5 @@ The following were not run, so no figure above stands for them:
   7.1 GB.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for any unit but trg_csr and trg_pilot_est, and the
-  gate-level simulation of a synthesized or routed netlist.
+- ``make pnr`` for any unit but trg_csr and trg_pilot_est, and a passing
+  ``make gate`` (see the verification chapter).

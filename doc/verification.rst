@@ -68,16 +68,65 @@ Running
        from X out of reset (below). Not part of CI.
 
 The main list is written for LANES = 256, where every word holds a whole
-number of pilot spacings. The Verilator model of the whole block at
-LANES = 256 with the complete trg_bps has not been built on the 24 GB
-machine of this project, so ``make test`` runs the main list on the
-LANES = 16 model. The testbench and the model take the lane count as a
-parameter, and the tests place pilots, steps and gaps by symbol position, so
-they hold at either size. Labels whose word counts are sized for
-LANES = 256 (``DV_SIZED_256_*`` in ``dv/tests_*.mk``) run only on that model.
-Each has a twin with sixteen times the words in the LANES = 16 list, except
-the ``loop_step``, ``loop_ramp`` and ``loop_restart`` tests, whose twins
-would take several minutes each.
+number of pilot spacings. ``make test`` runs it on the LANES = 16 model,
+because the LANES = 256 model takes about two hours to build (below). The
+testbench and the model take the lane count as a parameter, and the tests
+place pilots, steps and gaps by symbol position, so they hold at either size.
+Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
+``dv/tests_*.mk``) run only on that model. Each has a twin with sixteen times
+the words in the LANES = 16 list, except the ``loop_step``, ``loop_ramp`` and
+``loop_restart`` tests, whose twins would take several minutes each.
+``DV_SELECT`` picks runs of ``make test`` by a regular expression on their
+labels.
+
+Full-size model
+~~~~~~~~~~~~~~~
+
+``make build-256`` builds the LANES = 256 model, and ``make test
+DV_LANES=256`` runs the main list on it. The build was timed once, with
+``/usr/bin/time``, on the shared 8-core machine at a load of 12 to 35:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Verilation (1,538 C++ files, 1.42 GB of source)
+     - 30 min
+     - 12.0 GB
+   * - C++ compile, 5 jobs
+     - 99 min
+     - about 1.5 GB a job
+   * - Whole build
+     - 2 h 9 min
+     - 12.3 GB
+
+A test runs at about 66 words per second and takes 1.9 GB. The model was
+built from the RTL before this release's area changes of trg_bps, trg_interp,
+trg_comp and trg_slip and the group ports of trg_fo_track. Those changes are
+bit-exact with the model in ``make test`` and ``make test-unit`` at
+LANES = 16 and 4; the split of trg_bps into leading and later groups, which
+exists only from LANES = 64, was run against the model by the BPS unit bench
+at LANES = 64 by hand, and the group ports of trg_fo_track and trg_slip were
+proved equivalent to the earlier form by Yosys at LANES = 256 and 64. No
+model of the current RTL at LANES = 256 has been built. On that model,
+the main list at LANES = 256 (its 86 runs and the two added since,
+``loop_step_s32_pb`` and ``loop_step_s128_pb``) gave 84 passes and 4
+failures, all AWGN penalties of pilot-only mode (``ber_awgn`` and
+``awgn_*_pilot``, 0.49 to 0.65 dB). ``awgn_qpsk_pilot`` and
+``awgn_16qam_pilot`` were added to ``dv/known_failures.txt`` after this run. Every ``loop_step`` run held
+FREQ within 0.074 MHz of each step over its last 256 words, and the latency
+was 30 clocks on every word in every mode. Half of the
+generated code is the code of ``trg_bps_lane``, which Verilator writes once
+for every one of its instances (184 MB of 354 MB at LANES = 64, where the
+rest of the block, flattened, takes 156 MB). Verilating the design apart
+from the testbench as a library, with the 16-lane group modules as
+hierarchical blocks, was tried and dropped: Verilator 5.052 compiled
+``trg_interp_group``, ``trg_comp_group``, ``trg_bps_window`` and
+``trg_bps_pick`` once each, but kept ``trg_bps_group`` (and
+``trg_bps_lane`` when that was marked instead) in the parent, so the
+LANES = 64 model grew to about 540 MB of C++.
 
 Mutants
 -------
@@ -381,6 +430,195 @@ a shared machine.
 
 Results
 -------
+
+``make perf PERF_LANES=256`` measured the slip figures below on the
+LANES = 256 model over 2,020 words (about 10^6 payload symbols over both
+polarizations) per run, DP-16QAM at 8 dB SNR and 1 MHz linewidth, with the
+columns defined as in the LANES = 16 table that follows. The model was
+built from the RTL as it stood before the area changes of trg_bps,
+trg_interp, trg_comp and trg_slip and the group ports of trg_fo_track (see
+the full-size model above). The same run measured RSNR cost, quantization
+loss and the AWGN penalty in pilot and BPS and in blind mode, and all 38
+rows of its table met their targets. It took 20 minutes with two jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Averaging
+     - Slips
+     - Corrected symbols
+     - Detector slips
+     - Outlived a pilot
+     - BER
+   * - pilot and BPS
+     - block 16, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.117
+   * - pilot and BPS
+     - block 16, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.123
+   * - pilot and BPS
+     - block 32, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.112
+   * - pilot and BPS
+     - block 32, per polarization
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0.118
+   * - pilot and BPS
+     - block 64, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.110
+   * - pilot and BPS
+     - block 64, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.115
+   * - pilot and BPS
+     - sliding 16, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.117
+   * - pilot and BPS
+     - sliding 16, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.122
+   * - pilot and BPS
+     - sliding 32, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.112
+   * - pilot and BPS
+     - sliding 32, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.118
+   * - pilot and BPS
+     - sliding 64, joint
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.108
+   * - pilot and BPS
+     - sliding 64, per polarization
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.114
+   * - blind
+     - block 16, joint
+     - 1,486
+     - 14,733
+     - 214
+     - 110
+     - 0.132
+   * - blind
+     - block 16, per polarization
+     - 2,643
+     - 26,034
+     - 619
+     - 295
+     - 0.150
+   * - blind
+     - block 32, joint
+     - 242
+     - 397
+     - 26
+     - 15
+     - 0.116
+   * - blind
+     - block 32, per polarization
+     - 856
+     - 1,042
+     - 142
+     - 86
+     - 0.131
+   * - blind
+     - block 64, joint
+     - 52
+     - 393
+     - 24
+     - 24
+     - 0.108
+   * - blind
+     - block 64, per polarization
+     - 220
+     - 1,460
+     - 86
+     - 92
+     - 0.118
+   * - blind
+     - sliding 16, joint
+     - 2,835
+     - 50,538
+     - 844
+     - 410
+     - 0.144
+   * - blind
+     - sliding 16, per polarization
+     - 86
+     - 1,631
+     - 1,737
+     - 827
+     - 0.172
+   * - blind
+     - sliding 32, joint
+     - 1,091
+     - 19,979
+     - 124
+     - 63
+     - 0.119
+   * - blind
+     - sliding 32, per polarization
+     - 2,383
+     - 43,776
+     - 417
+     - 198
+     - 0.136
+   * - blind
+     - sliding 64, joint
+     - 135
+     - 2,508
+     - 30
+     - 11
+     - 0.108
+   * - blind
+     - sliding 64, per polarization
+     - 636
+     - 11,522
+     - 98
+     - 58
+     - 0.119
 
 ``make perf PERF_LANES=16`` measured these slip figures on the RTL at
 LANES = 16 over 32,320 words (about 10^6 payload symbols over both

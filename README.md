@@ -46,7 +46,8 @@ for the proofs. Software uses `include/trg_cpe_regs.h`.
 ## Build and test
 
 The test command is `.ci/run`, which runs `make lint`, `make elab`,
-`make test`, `make test-unit`, `make formal` and `make mutants`.
+`make test`, `make coverage`, `make test-unit`, `make formal` and
+`make mutants`.
 Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with Yices,
 eqy and Python 3 are needed; `make synth` and `make pnr` need the OpenROAD flow
 scripts with the ASAP7 platform.
@@ -65,6 +66,8 @@ scripts with the ASAP7 platform.
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps at LANES = 4) |
+| `make gate` | The top synthesized at LANES = 4: one top-level test on the netlist in Verilator, reset from X in Icarus (not in CI) |
+| `make build-256` | The LANES = 256 model (about two hours and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
 
@@ -73,107 +76,87 @@ LANES = 16, because a full-size unit does not fit the layout machine.
 
 ## Measured results
 
+The LANES = 256 figures were measured on a model built from the RTL before
+this release's area changes of trg_bps, trg_interp, trg_comp and trg_slip,
+which are bit-exact with the model at LANES = 16 and 4 (known issues).
+
 | Figure | Target | Result | Target of make |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 62 clocks at LANES = 16 on every word in every mode with the complete trg_bps; 30 clocks at LANES = 256 with the earlier pilot-only trg_bps of the same stage count (no LANES = 256 model with the complete unit was built) | `make test` (`throughput16_modes`), `make perf PERF_LANES=16` |
-| Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 16 (32 symbols per clock there), including commits and gaps | `make test` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test outside the known issues, at LANES = 16 | `make test` |
-| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off | FREQ within 0.2 MHz | within 0.075 MHz at S = 32, 64 and 128 in pilot-only mode at LANES = 256, measured before the complete trg_bps landed; not run since (known issues) | `make test DV_LANES=256` (`loop_step_*`) |
-| Reacquisition at +200 MHz, S = 128, after a noise-only stretch | reacquires within range | passes at LANES = 16 | `make test` (`freq16_noise_s128`) |
-| RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point, LANES = 16 | at most 0.3 dB | 0.130 dB pilot and BPS, 0.171 dB blind | `make perf PERF_LANES=16` |
-| Quantization loss against the double model, 100 kHz, 0 ps/nm, LANES = 16 | within 0.15 dB | 0.050 dB pilot and BPS, 0.032 dB blind | `make perf PERF_LANES=16` |
-| Quantization loss against the double model, 1 MHz, 10,000 ps/nm, LANES = 16 | within 0.15 dB | 0.061 dB pilot and BPS, 0.031 dB blind | `make perf PERF_LANES=16` |
-| AWGN penalty at BER 1e-2, phase noise off, LANES = 16 | at most 0.3 dB | pilot and BPS: QPSK 0.121, 16QAM 0.138, 64QAM 0.241 dB; blind: QPSK 0.101, 16QAM 0.200, 64QAM 0.496 dB (miss); pilot-only: QPSK 0.57, 16QAM 0.48, 64QAM 0.59 dB (miss) | `make perf PERF_LANES=16` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, LANES = 16 | reported | none in pilot and BPS mode; 34 (block 64, joint) to 3,066 (sliding 16, joint) per 10^6 symbols in blind mode, table in `doc/verification.rst` | `make perf PERF_LANES=16` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 62 at LANES = 16 | `make perf PERF_LANES=256` (`throughput_modes`), `make test` |
+| Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256 and 16, including commits and gaps | `make test DV_LANES=256`, `make test` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (88 runs) and LANES = 16 (126 runs) outside the known issues | `make test DV_LANES=256`, `make test` |
+| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, pilot-only and pilot and BPS | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
+| RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
+| Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
+| Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
+| AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss) (LANES = 256) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`) |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in `doc/verification.rst` | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement | positive | +368 to +825 ps at LANES = 256 for trg_ingress, trg_pilot_est, trg_fo_track and trg_csr; +330 to +840 ps for the other units but trg_bps at LANES = 16 | `make synth` (runs in `doc/physical.rst`) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_csr +825 ps; trg_slip -192 ps (miss); trg_interp, trg_bps and trg_comp not timed at 256 | `make synth SYN_UNITS=<unit>` (table in `doc/physical.rst`) |
+| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_slip 304,721, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in `doc/verification.rst` | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 46 rows: 43 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32 | `make mutants`, run in parts (known issues); M17 by hand with the same commands |
+| Mutants of the tested units | every row killed or settled, at most two waived | 46 rows: 43 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32 | `make mutants` |
+| LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
 ## Known issues
 
-- No LANES = 256 model with the complete trg_bps has been built. Its
-  Verilator build verilated in 11 minutes with 12 GB allocated and wrote
-  1,538 C++ files (1.4 GB of source), whose compile was stopped because it
-  would have run far past the time of a CI run; an earlier try on a loaded
-  machine did not get through verilation.
-  The main list of `make test` therefore runs on the LANES = 16 model. The
-  labels whose word counts are sized for LANES = 256 (the `loop_step_*`,
-  `loop_ramp_*`, `loop_restart_*`, `awgn_qpsk_*`, `slip_noise_*`,
-  `slip_start_*`, `freq_noise_s128` and `freq_restart` tests) run only with
-  `DV_LANES=256`, which has not been run since the complete unit landed. All
-  but the loop tests have twins sized for LANES = 16 in the suite. The loop
-  tests reach the 0.2 MHz bound at LANES = 16 only after far more words than
-  the suite can spend (`loop_step_s32_pilot` with 160,000 words still ended
-  0.39 MHz from the 200 MHz step), so the frequency steps and ramps are checked in
-  CI only through `loop16_reinit`, `freq16_noise_s128` and
-  `freq16_restart`.
-- Every figure of `make perf` was measured at LANES = 16, not at the
-  LANES = 256 the requirements name, for the same reason.
-- trg_bps misses its area budget of about 200 cells per lane-phase (ceiling
-  400) and has no `make synth` figure yet. With the search widths of the
-  model, the lane alone (rotation, slicer error and distance of 16 phases)
-  maps to 391 cells per lane-phase in a plain Yosys mapping and the window
-  module to 274, before the group sums and the argmin. At LANES = 16 the glue adds 213 cells per
-  lane-phase for the look-ahead and context sums. Figures and the calls
-  that measured them are in `doc/physical.rst`.
-- Blind 64QAM misses the AWGN penalty (0.496 dB against 0.3 dB), and
-  pilot-only mode misses it in every format (0.48 to 0.66 dB), so
-  `ber_awgn`, `awgn_64qam_pilot` and `awgn16_qpsk_pilot` fail as listed
-  (`awgn_64qam_blind` passes in the suite on its shorter run with its
-  three-sigma margin).
-- Blind mode at 16QAM, 10 dB and 5 MHz with block averaging over 64 symbols
-  per polarization lets a turn outlive three pilots (`slip16_noise_block_130`,
-  seed 130; seeds 131 to 133 pass). The block matches the model, so this is
-  a limit of the slip algorithm as specified. In the slip table, blind mode
-  at 8 dB and 1 MHz lets turned segments outlive a pilot in every averaging
-  mode. In the block-32 per-polarization run of that table the two
-  polarizations reported exactly the same slip and corrected-symbol counts
-  (451 and 513 each); two other seeds gave different counts per
-  polarization, and the coincidence has not been explained.
-- `trg_comp` is about 6,300 cells per lane and polarization and `trg_interp`
-  about 12,100 cells per lane at LANES = 16 (`make synth`), so they too are
-  far above what the full-size block can hold. `make synth` has run at
-  LANES = 256 only for trg_ingress, trg_pilot_est, trg_fo_track and
-  trg_csr, and not at all for trg_bps, and `make pnr` has
-  finished for trg_csr and trg_pilot_est only.
-- Two adjacent pilots both received in the wrong quadrant confirm a false
-  slip, or let a real one outlive one pilot, as the confirmation rule allows.
-  A single bad pilot decides alone when the next pilot fails the floor or is
-  cut off by a gap.
+- No model of the current RTL has been built at LANES = 256. The figures at
+  that size come from a model built from the RTL before the area changes of
+  trg_bps, trg_interp, trg_comp and trg_slip and the group ports of
+  trg_fo_track. Those changes are bit-exact in `make test` and
+  `make test-unit` at LANES = 16 and 4, and the trg_bps split into leading
+  and later groups, which exists only from LANES = 64, was run against the
+  model at LANES = 64 by hand, but not in CI. In trg_slip, the counts of
+  the second and later pilot slots of a word (LANES = 64 and above) were not
+  simulated after they moved one stage later.
+- The LANES = 256 model takes 2 h 9 min and 12.3 GB to build, past the
+  aim of 90 minutes. Half of its code is `trg_bps_lane`, written once per
+  instance; hierarchical verilation did not take `trg_bps_group` apart
+  with Verilator 5.052 (see the verification chapter). CI therefore runs
+  the main list at LANES = 16, where the loop tests sized for 256 do not
+  run; they are checked at LANES = 16 only through `loop16_reinit`,
+  `freq16_noise_s128` and `freq16_restart`.
+- trg_slip misses the clock at LANES = 256 by 192 ps (`make synth
+  SYN_UNITS=trg_slip`). The worst path runs from a step group's peak
+  register through the cross-group carry of the peak, a chain over the 16
+  groups, and the scan of the last group to the pilot stage.
+- trg_interp, trg_comp and trg_bps have no `make synth` figure at
+  LANES = 256 (runs in `doc/physical.rst`). trg_bps misses its area budget
+  of about 200 cells per lane-phase (ceiling 400): the lane alone maps to
+  391 cells per lane-phase and the window module to 274 in plain Yosys
+  mappings at the LANES = 256 parameters. trg_interp_group maps to about
+  11,000 cells per lane and trg_comp_group to about 4,550 per lane and
+  polarization.
+- Pilot-only mode misses the AWGN penalty in every format (0.53 to
+  0.65 dB), so `ber_awgn`, `awgn_*_pilot` and `awgn16_qpsk_pilot` fail as
+  listed. At LANES = 16 blind 64QAM also misses it (0.496 dB in
+  `make perf PERF_LANES=16`), while at LANES = 256 it meets it (0.117 dB).
+- No slip outlives the next pilot only where the pilots themselves are
+  right. Blind mode at 16QAM, 10 dB and 5 MHz with block averaging over 64
+  symbols per polarization lets a turn outlive three pilots at LANES = 16
+  (`slip16_noise_block_130`; seeds 131 to 133 pass, and seed 131 at
+  LANES = 256). Two adjacent pilots outside their true quadrants confirmed a false
+  slip, and the next right pilot was refused because its block ended with a
+  fine-index jump of exactly pi/4, which the unwrap does not count. The
+  limits of the rule are stated in the slip section of `doc/algorithm.rst`.
+  In the slip table, blind mode at 8 dB and 1 MHz lets turned segments
+  outlive a pilot in every averaging mode.
+- `make pnr` has finished for trg_csr and trg_pilot_est only.
+- `make gate` has not passed. The top at LANES = 4 synthesized to 675,857
+  cells; the Verilator build of that netlist did not finish in 77 minutes,
+  so no test has run on it. In Icarus every control output was known in
+  all 192 cycles after reset, but the run failed on a bench race (fixed
+  since) on PSLVERR, and the fixed bench has not been run on the netlist.
+  The netlist was synthesized from the RTL before this release's area
+  changes.
 - M15 is settled by an eqy proof under a harness that allows every
   reinitialization request the lock machine can make (see the verification
   chapter), not by a test. The simulation assertion `a_reinit_window` checks
   a wider window than that harness assumes.
-- M17 needs a model with more than one 16-lane group, so it runs at
-  LANES = 32 and costs two LANES = 32 builds (the unmutated check and the
-  mutant) of about 18 CPU minutes each.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
-- `.ci/run` took 38 minutes on 8 cores (with a layout run beside it on two
-  of them) before the mutant step shared its models, 32 of them in
-  `make mutants`, against an aim of half an hour. `.ci/run` has not been
-  timed since. Parts of `make mutants`, each run with its own row list
-  (`MUTANT_ROWS`), were timed with `/usr/bin/time` on the shared 8-core
-  machine at a load of 25 to 35 (other builds and a LANES = 256 Verilator
-  build beside them):
-
-  | Part | Wall | CPU | Peak memory |
-  |---|---|---|---|
-  | One row on a LANES = 16 model of its own, as every row ran before (M32), 2 build jobs | 18.2 min | 620 s | 0.9 GB |
-  | 38 rows on one shared LANES = 16 model, with the unmutated and `+MUTANT=0` checks, both models built without cache, `MUTANT_JOBS=4` | 26.4 min | 1,352 s | 0.9 GB |
-  | M16, M20, M24 and M33 on models of their own, `MUTANT_JOBS=4` | 14.2 min | 959 s | 0.9 GB |
-  | M15 proof by eqy, one job | 20.1 min | 941 s | 0.7 GB |
-  | M17: unmutated and mutated LANES = 32 models, 2 build jobs each, run by hand | 20.7 and 21.6 min | 1,140 and 1,083 s | 1.6 GB |
-
-  A model of its own costs a full compile whenever the fault changes a
-  class header (M32, M20), because every generated file includes all of
-  them; M16, M24 and M33 left the headers alone and took about 6 minutes
-  from the cache. Summed, the step needs about 80 CPU minutes once
-  `make test` has filled the cache with the unmutated LANES = 16 model,
-  which gives about 40 minutes on a 2-core machine. That figure is an
-  estimate from the parts above; no run with `CI_JOBS=2` or
-  `MUTANT_JOBS=2` was made.
+- Release 1.0 is not tagged, because `make pnr` and `make gate` have not
+  passed and trg_slip misses the clock at full size.
