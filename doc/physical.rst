@@ -231,12 +231,12 @@ two.
      - 1,567 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 2,348,314
+     - 9,173
+     - 256,534
+     - 444.9
+     - 0:29:44
+     - 9,605 MB
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
      - 8,796
@@ -249,8 +249,9 @@ two.
 
 The rows of trg_ingress, trg_pilot_est, trg_fo_track and trg_csr come from
 one run of ``make synth SYN_CORES=2`` with ``SYN_UNITS`` set to those units,
-and the row of trg_slip from a later run with ``SYN_CORES=3`` beside other
-work. trg_slip misses the clock at LANES = 256 (total negative slack
+and the rows of trg_slip and trg_comp from a later run with
+``SYN_CORES=3`` beside other work. trg_comp meets the clock at LANES = 256,
+with about 4,590 cells per lane and polarization. trg_slip misses the clock at LANES = 256 (total negative slack
 -7,225 ps). Its worst path starts at the peak register of a step group,
 runs through the cross-group carry of the peak and the scan of the last
 group, and ends at the peak context register of the pilot stage, so the
@@ -727,7 +728,7 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for trg_interp, trg_bps and trg_comp. The
+- ``make synth`` at LANES = 256 for trg_interp and trg_bps. The
   estimate position match and interval selection of trg_interp are timed
   only at the reduced depth of the runs below.
 - ``make synth`` for trg_bps and for its group modules. The runs of the

@@ -92,8 +92,8 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss) (LANES = 256) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`) |
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in `doc/verification.rst` | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_csr +825 ps; trg_slip -192 ps (miss); trg_interp, trg_bps and trg_comp not timed at 256 | `make synth SYN_UNITS=<unit>` (table in `doc/physical.rst`) |
-| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_slip 304,721, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_comp +445, trg_csr +825 ps; trg_slip -192 ps (miss); trg_interp and trg_bps not timed at 256 | `make synth SYN_UNITS=<unit>` (table in `doc/physical.rst`) |
+| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_slip 304,721, trg_comp 2,348,314 (about 4,590 per lane and polarization), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
@@ -123,13 +123,14 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
   SYN_UNITS=trg_slip`). The worst path runs from a step group's peak
   register through the cross-group carry of the peak, a chain over the 16
   groups, and the scan of the last group to the pilot stage.
-- trg_interp, trg_comp and trg_bps have no `make synth` figure at
+- trg_interp and trg_bps have no `make synth` figure at
   LANES = 256 (runs in `doc/physical.rst`). trg_bps misses its area budget
   of about 200 cells per lane-phase (ceiling 400): the lane alone maps to
   391 cells per lane-phase and the window module to 274 in plain Yosys
   mappings at the LANES = 256 parameters. trg_interp_group maps to about
-  11,000 cells per lane and trg_comp_group to about 4,550 per lane and
-  polarization.
+  11,000 cells per lane, and trg_comp takes 2.35 million cells at
+  LANES = 256, so the full-size block is far larger than the plan's
+  budget.
 - Pilot-only mode misses the AWGN penalty in every format (0.53 to
   0.65 dB), so `ber_awgn`, `awgn_*_pilot` and `awgn16_qpsk_pilot` fail as
   listed. At LANES = 16 blind 64QAM also misses it (0.496 dB in
