@@ -723,6 +723,29 @@ misses the gating of the glue in front of it, one AND gate per bit, and
 the wire from the context and look-ahead registers, which at LANES = 256
 spans up to three groups.
 
+Of these runs only the argmin module had finished when this manual was
+written. The window and group modules were still running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Cells per lane-phase
+     - Area (um2)
+     - Slack (ps)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - trg_bps_pick
+     - 67,153
+     - 131
+     - 9,049
+     - 864.0
+     - 0:06:56
+     - 721 MB
+     - ``make synth SYN_UNITS=trg_bps_pick``
+
 Not run
 -------
 
