@@ -419,14 +419,16 @@ a shared machine.
        read its value and STATUS read known. 686 s, peak 2.7 GB. That run
        failed only on ``pslverr`` of the unmapped read, because the bench
        then sampled the access phase in the same time step in which it
-       raised ``penable``. The bench now samples a quarter period later, and
-       has not yet been run on the netlist in that form.
+       raised ``penable``. The bench now samples a quarter period later.
+       In that form ``make gate-reset`` passes on the same netlist: every
+       control output known in all 192 cycles, 605 s for the run and
+       26 minutes with the build, peak 7.5 GB.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test``
-     - Not run. The Verilator build of the netlist was still in Verilator
-       itself after 50 minutes at 6.2 GB, so neither test on the netlist nor
-       ``gate_fault`` has a result yet.
+     - Not run to the end. The Verilator build of the netlist was still in
+       Verilator itself after 77 minutes at 6.2 GB and was stopped, so
+       neither test on the netlist nor ``gate_fault`` has a result.
 
 Results
 -------

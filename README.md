@@ -99,6 +99,7 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in `doc/verification.rst` | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 46 rows: 43 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32 | `make mutants` |
+| Gate level, top at LANES = 4 from X | every control output known after reset | known in all 192 cycles after reset (675,857-cell netlist, Icarus); the test on the netlist in Verilator did not build in 77 minutes (known issues) | `make gate-reset` |
 | LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
 ## Known issues
@@ -146,13 +147,13 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
   In the slip table, blind mode at 8 dB and 1 MHz lets turned segments
   outlive a pilot in every averaging mode.
 - `make pnr` has finished for trg_csr and trg_pilot_est only.
-- `make gate` has not passed. The top at LANES = 4 synthesized to 675,857
-  cells; the Verilator build of that netlist did not finish in 77 minutes,
-  so no test has run on it. In Icarus every control output was known in
-  all 192 cycles after reset, but the run failed on a bench race (fixed
-  since) on PSLVERR, and the fixed bench has not been run on the netlist.
-  The netlist was synthesized from the RTL before this release's area
-  changes.
+- `make gate` has not passed as a whole. The top at LANES = 4 synthesized
+  to 675,857 cells. `make gate-reset` passes: in Icarus, started from X,
+  every control output is known in all 192 cycles after reset, and the
+  planted run without reset fails (26 minutes, 7.5 GB). The Verilator
+  build of the netlist for `make gate-test` did not finish in 77 minutes,
+  so no top-level test has run on the netlist. The netlist was synthesized
+  from the RTL before this release's area changes.
 - M15 is settled by an eqy proof under a harness that allows every
   reinitialization request the lock machine can make (see the verification
   chapter), not by a test. The simulation assertion `a_reinit_window` checks
