@@ -148,7 +148,10 @@ A row is found by its old text rather than by its line number, so edits
 elsewhere in the file do not lose it. Where the text occurs more than once,
 the occurrence nearest to the recorded line is taken, and the run prints the
 line it used. A row leaves the table only when its text is gone, and later
-draws only add rows.
+draws only add rows with new numbers. M42, M45 and M46 left it when the
+slicer error and the look-ahead of trg_bps were rewritten, which removed
+their lines (the clamp of the 16QAM slicer level, the pilot exclusion of the
+count mask in trg_bps, and the order of the pilot sign bits).
 
 ``make mutants`` runs in three steps:
 

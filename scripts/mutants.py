@@ -135,7 +135,7 @@ def draw(count, test):
     control = [c for c in pool if c[3] == "control"]
     data = [c for c in pool if c[3] == "data"]
     picked = shuf(control, count // 2) + shuf(data, count - count // 2)
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     with open(TABLE, "a") as f:
         if not rows:
             f.write(HEADER + "\n")

@@ -98,7 +98,7 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing resumed once after the machine ran out of memory, see `doc/physical.rst`) | `make pnr UNIT=trg_pilot_est` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in `doc/verification.rst` | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 46 rows: 43 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32 | `make mutants` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11); M32 is killed by `slip_step_edge`, M17 at LANES = 32; M42, M45 and M46 left the table with their lines | `make mutants` |
 | Gate level, top at LANES = 4 from X | every control output known after reset | known in all 192 cycles after reset (675,857-cell netlist, Icarus); the test on the netlist in Verilator did not build in 77 minutes (known issues) | `make gate-reset` |
 | LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
