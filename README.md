@@ -158,6 +158,12 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
   reinitialization request the lock machine can make (see the verification
   chapter), not by a test. The simulation assertion `a_reinit_window` checks
   a wider window than that harness assumes.
+- `.ci/run` took 32 minutes on 8 cores from a clean clone with an empty
+  HOME, beside two synthesis runs of three cores each: `make test` 332 s,
+  `make test-unit` 152 s, `make mutants` 1,419 s (its longest part is the
+  single-threaded eqy proof of M15, about 20 minutes), with lint, elab and
+  formal beside them. It was not timed on a 2-core machine; the mutant step
+  alone is estimated at about 40 minutes there.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
 - Release 1.0 is not tagged, because `make pnr` and `make gate` have not
