@@ -398,8 +398,14 @@ def run_rows(rows, build, cache, jobs):
     tests |= {test_of(row) for _, members in shared.values() for row in members}
     tests = sorted(tests, key=lambda t: -t[2])
     checks = {}
-    targets = [(f"base{lanes}", [], build_line(base, lanes, cache))
-               for lanes in sorted({t[2] for t in tests}, reverse=True)]
+    # the models of several lane counts share the C objects of one tree,
+    # which are built first so that their builds do not race
+    common = (f"\t+-$(MAKE) -C {base} -s {base}/build/c/libdvc.a "
+              f"{base}/build/coverage_constant.vlt BUILD={base}/build "
+              f"DV_CACHE_DIR={cache} > {base}/common.out 2>&1\n")
+    targets = [("base-common", [], common)]
+    targets += [(f"base{lanes}", ["base-common"], build_line(base, lanes, cache))
+                for lanes in sorted({t[2] for t in tests}, reverse=True)]
     for lanes, (work, members) in shared.items():
         targets.append((f"shared{lanes}", [], build_line(work, lanes, cache)))
     for k, test in enumerate(tests):

@@ -162,7 +162,9 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
   HOME, beside two synthesis runs of three cores each: `make test` 332 s,
   `make test-unit` 152 s, `make mutants` 1,419 s (its longest part is the
   single-threaded eqy proof of M15, about 20 minutes), with lint, elab and
-  formal beside them. It was not timed on a 2-core machine; the mutant step
+  formal beside them. That run failed on three mutant rows whose lines
+  were gone, which have left the table since; `make mutants` alone passed
+  afterwards. It was not timed on a 2-core machine; the mutant step
   alone is estimated at about 40 minutes there.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
