@@ -163,8 +163,13 @@ which are bit-exact with the model at LANES = 16 and 4 (known issues).
   `make test-unit` 152 s, `make mutants` 1,419 s (its longest part is the
   single-threaded eqy proof of M15, about 20 minutes), with lint, elab and
   formal beside them. That run failed on three mutant rows whose lines
-  were gone, which have left the table since; `make mutants` alone passed
-  afterwards. It was not timed on a 2-core machine; the mutant step
+  were gone, which have left the table since. A second `make mutants`
+  failed because the unmutated models of two lane counts built the same C
+  objects at once, which is fixed; after the fix `make mutants` passed all
+  rows but M15 in 228 s from the compiler cache (M15 was left out of that
+  run for time, and was proved in the full run before). The whole
+  `.ci/run` has not been repeated since. It was not timed on a 2-core
+  machine; the mutant step
   alone is estimated at about 40 minutes there.
 - `bps_commit` commits only after gaps; commits of BPS settings under
   unbroken traffic are covered by `bps_walk`.
