@@ -14,7 +14,7 @@ export TMPDIR := /tmp
 SIM_LANES ?= 16
 SIM_ARGS ?= +WORDS=512
 SIM_SECONDS ?= 600
-SIM_COVERAGE = +verilator+coverage+file+$(BUILD)/sim/$(TEST).dat
+SIM_COVERAGE = $(call dv_coverage_file,$(BUILD)/sim/$(TEST))
 MUTANT_JOBS ?= 4
 
 all: lint elab test

@@ -35,6 +35,8 @@ DV_VERILATOR = verilator --cc --exe --main --timing --assert --verilate-jobs $(D
 # costs less than a second model (see the verification chapter).
 DV_COVERAGE_FILES = dv/coverage.vlt $(BUILD)/coverage_constant.vlt
 DV_COVERAGE = --coverage-line $(DV_COVERAGE_FILES)
+# every run names its own coverage data file, so parallel runs never share one
+dv_coverage_file = +verilator+coverage+file+$(1).dat
 DV_COMPILE = $(DV_CACHE_ENV) $(MAKE) -s $(DV_MAKE_JOBS) OBJCACHE=$(DV_CCACHE) \
 	OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
@@ -102,7 +104,7 @@ build-16: $(BUILD)/l16/Vtb
 
 comma := ,
 dv_run = $(word 2,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=$(word 4,$(1)) \
-	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS) +verilator+coverage+file+$(BUILD)/logs/$(word 2,$(1)).dat
+	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS) $(call dv_coverage_file,$(BUILD)/logs/$(word 2,$(1)))
 
 test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
 	@rm -f $(BUILD)/logs/*.dat
@@ -113,7 +115,7 @@ test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l
 rsnr: $(BUILD)/l256/Vtb
 	@mkdir -p $(BUILD)/l256/logs
 	$(BUILD)/l256/Vtb +TEST=rsnr +SEED=1 +WORDS=$(RSNR_WORDS) \
-		+verilator+coverage+file+$(BUILD)/l256/logs/rsnr.dat | tee $(BUILD)/l256/logs/rsnr.log
+		$(call dv_coverage_file,$(BUILD)/l256/logs/rsnr) | tee $(BUILD)/l256/logs/rsnr.log
 	@grep -q "^PASS " $(BUILD)/l256/logs/rsnr.log
 
 -include dv/perf.mk dv/unit/unit.mk

@@ -58,7 +58,7 @@ perf: $(if $(PERF_MODEL),,$(PERF_VTB))
 		log=$(PERF_DIR)/$$label.log; start=$$(date +%s); \
 		echo "$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS)" > $$log; \
 		$(PERF_VTB) +TEST=$$test +SEED=$$seed $$args +WORDS=$(PERF_WORDS) \
-			+verilator+coverage+file+$(PERF_DIR)/$$label.dat >> $$log 2>&1; \
+			$(call dv_coverage_file,$(PERF_DIR)/$$label) >> $$log 2>&1; \
 		echo "done $$label in $$(( $$(date +%s) - start )) s"'
 	@$(MAKE) -s -f $(firstword $(MAKEFILE_LIST)) perf-table
 
