@@ -162,8 +162,10 @@ def locate(row, lines):
 # Rows of one lane count share one model where their line allows it: the
 # copy holds every such fault behind a test of trg_mutant_pkg::active, which
 # the plusarg +MUTANT=n sets, and each row runs its test with its own number.
-# Statements, if conditions and continuous assignments qualify; any other
-# line, or one that the copy does not elaborate with, builds a model of its own.
+# Statements, if conditions, continuous assignments and fields of an
+# assignment pattern qualify, also where the statement spans several lines.
+# Any other line, or one that the copy does not elaborate with, builds a
+# model of its own.
 SELECT_PKG = """package trg_mutant_pkg;
   function automatic int requested();
     int id;
@@ -198,9 +200,15 @@ def selectable(old, new, number):
     old_assign, new_assign = pattern.match(old), pattern.match(new)
     if old_assign and new_assign and old_assign.group(1) == new_assign.group(1):
         return f"assign {old_assign.group(1)} = {on} ? ({new_assign.group(2)}) : ({old_assign.group(2)});"
+    words = re.compile(r"\b(begin|end|endcase|case|fork|join)\b")
+    field = re.compile(r"([A-Za-z_]\w*)\s*:(?!:)\s*([^;]+?)\s*(,?)$")
+    old_field, new_field = field.fullmatch(old), field.fullmatch(new)
+    if (old_field and new_field and old_field.group(1) == new_field.group(1)
+            and old_field.group(3) == new_field.group(3) and not words.search(old + " " + new)):
+        return (f"{old_field.group(1)}: {on} ? ({new_field.group(2)}) : ({old_field.group(2)})"
+                f"{old_field.group(3)}")
     statement = re.compile(r"(return\b|if\s*\(|(?!(assign|localparam|parameter|logic|wire|"
                            r"typedef|for|case|default)\b)[\w{][^;]*?(<=|(?<![=!<>])=(?!=))).*;$")
-    words = re.compile(r"\b(begin|end|endcase|case|fork|join)\b")
     label = re.compile(r"^[\w']+\s*:(?!:)")
     for code in (old, new):
         if not statement.match(code.removeprefix("else ")) or words.search(code) or label.match(code):
@@ -210,6 +218,45 @@ def selectable(old, new, number):
     if old.startswith("else") or new.startswith("else"):
         return None
     return f"if ({on}) begin {new} end else begin {old} end"
+
+
+# A line ending in an operator, a comma or an opening bracket is continued
+# on the next one. A bare case label also ends in a colon but starts a new
+# statement.
+CONTINUED = re.compile(r"[-+*/%&|^~!?:,=<>({\[]$")
+CASE_LABEL = re.compile(r"[\w']+\s*:$")
+
+
+def balanced(code):
+    return all(code.count(a) == code.count(b) for a, b in ("()", "[]", "{}"))
+
+
+# The lines of a row's fault and their text behind the selector: the line
+# itself where it selects alone, else the whole statement it belongs to,
+# which is written on its first line with the others left empty.
+def selection(row, lines, index):
+    number = int(row["id"][1:])
+    text = selectable(row["old"], row["new"], number)
+    if text:
+        return index, index, text
+    code = [l.split("//")[0].strip() for l in lines]
+    start = index
+    while (start > 0 and CONTINUED.search(code[start - 1])
+           and not CASE_LABEL.fullmatch(code[start - 1])):
+        start -= 1
+    end = index
+    while not code[end].endswith(";"):
+        end += 1
+        if end >= len(code) or end - start > 20 or not code[end]:
+            return None
+    if start == end:
+        return None
+    old = " ".join(code[start:end + 1])
+    new = " ".join(row["new"] if i == index else code[i] for i in range(start, end + 1))
+    if not balanced(old) or not balanced(new):
+        return None
+    text = selectable(old, new, number)
+    return (start, end, text) if text else None
 
 
 def apply(row, archive, work):
@@ -236,13 +283,6 @@ def test_of(row):
             " ".join(fields[3].split(",")) if len(fields) > 3 else "+WORDS=512")
 
 
-def sim_line(test, work, cache, out):
-    name, seed, lanes, args = test
-    return (f"\t+-$(MAKE) -C {work} -s sim TEST={name} SEED={seed} SIM_LANES={lanes} "
-            f"SIM_ARGS='{args}' SIM_SECONDS={SECONDS} BUILD={work}/build DV_CACHE_DIR={cache} "
-            f"> {out} 2>&1\n")
-
-
 # an equivalence proof by eqy of the unmutated and the mutated tree, with the
 # configuration dv/equiv/NAME.eqy named by the test field eqy:NAME
 def eqy_line(row, base, work):
@@ -259,10 +299,10 @@ def verdict(out):
         with open(out) as f:
             lines = f.read().splitlines()
     except OSError:
-        return "build error"
+        return "no result"
     line = next((l for l in lines if l.startswith(("pass ", "FAIL "))), None)
     if line is None:
-        return "build error"
+        return "no result"
     if line.startswith("pass "):
         return "survived"
     detail = line.split(": ", 1)[1] if ": " in line else ""
@@ -306,9 +346,36 @@ def write_make(path, targets):
             f.write(f"{name}: {' '.join(depends)}\n{recipe}")
 
 
+def tail(path, count=12):
+    try:
+        with open(path, errors="replace") as f:
+            return f.read().splitlines()[-count:]
+    except OSError:
+        return [f"{path} not found"]
+
+
+# A model that did not build leaves its build log and make output in the
+# logs folder, which outlives the work folders.
+def model_log(logs, model, lanes):
+    if os.path.isfile(os.path.join(model, "build", f"l{lanes}", "Vtb")):
+        return None
+    path = os.path.join(logs, f"{os.path.basename(model)}-l{lanes}.build.log")
+    with open(path, "w") as out:
+        found = False
+        for name in (os.path.join(model, "build", f"l{lanes}", "build.log"),
+                     os.path.join(model, f"l{lanes}.out")):
+            if os.path.isfile(name):
+                found = True
+                with open(name, errors="replace") as f:
+                    out.write(f.read())
+        if not found:
+            out.write(f"no model and no build log in {model}\n")
+    return path
+
+
 # The shared copy of one lane count: the faults of its rows behind the
-# selector, checked by a lint run. A row whose line the lint rejects goes
-# back to a model of its own.
+# selector, checked by a lint run. A row whose lines the lint rejects, or
+# whose statement overlaps another row's, goes back to a model of its own.
 def shared_copy(group, archive, work, lanes):
     extract(archive, work)
     with open(os.path.join(work, "rtl", "trg_mutant_pkg.sv"), "w") as f:
@@ -319,18 +386,24 @@ def shared_copy(group, archive, work, lanes):
     with open(filelist, "w") as f:
         f.write("rtl/trg_mutant_pkg.sv\n" + files)
     originals = {}
-    for row, line in group:
+    for row, _ in group:
         with open(os.path.join(work, row["file"])) as f:
             originals[row["file"]] = f.read().split("\n")
-    kept = list(group)
+    kept = []
+    taken = set()
+    for row, (start, end, text) in group:
+        lines = {(row["file"], i) for i in range(start, end + 1)}
+        if not lines & taken:
+            kept.append((row, (start, end, text)))
+            taken |= lines
     for _ in range(4):
         texts = {path: list(text) for path, text in originals.items()}
-        for row, line in kept:
-            text = texts[row["file"]][line - 1]
-            code = text.split("//")[0]
-            indent = code[:len(code) - len(code.lstrip())]
-            texts[row["file"]][line - 1] = indent + selectable(row["old"], row["new"],
-                                                               int(row["id"][1:]))
+        for row, (start, end, text) in kept:
+            lines = texts[row["file"]]
+            code = lines[start].split("//")[0]
+            lines[start] = code[:len(code) - len(code.lstrip())] + text
+            for i in range(start + 1, end + 1):
+                lines[i] = ""
         for path, text in texts.items():
             with open(os.path.join(work, path), "w") as f:
                 f.write("\n".join(text))
@@ -338,29 +411,39 @@ def shared_copy(group, archive, work, lanes):
                                "--top-module", "trg_top", f"-GLANES={lanes}", "-f", "rtl/trg_top.f"],
                               cwd=work, capture_output=True, text=True)
         if lint.returncode == 0:
-            return kept
-        errors = set(re.findall(r"%Error[^:]*: (rtl/[\w.]+):(\d+):", lint.stderr))
-        rejected = [(row, line) for row, line in kept if (row["file"], str(line)) in errors]
+            return [row for row, _ in kept]
+        errors = {(path, int(line)) for path, line in
+                  re.findall(r"%Error[^:]*: (rtl/[\w.]+):(\d+):", lint.stderr)}
+        rejected = [item for item in kept
+                    if any((item[0]["file"], i + 1) in errors
+                           for i in range(item[1][0], item[1][1] + 1))]
         if not rejected:
             return []
         kept = [item for item in kept if item not in rejected]
     return []
 
 
-# The tests first run on an unmutated copy, because a test that fails there
-# kills nothing, and on each shared copy with no fault selected. Then every
-# row runs: on its shared model with its number, or on a model of its own, or
-# as an equivalence proof. Builds and runs are make targets under one job
-# server, largest models first.
+# Every build and run is a target of one make under one job server. The eqy
+# proofs go first because each is a single long job. A model of its own
+# waits for the unmutated model of its lane count, whose objects it then
+# takes from the compiler cache wherever the fault leaves them unchanged.
+# Each test also runs on the unmutated copy, because a test that fails there
+# kills nothing, and on every shared copy with no fault selected. Rows whose
+# shared copy fails a test that the unmutated copy passes are run again on
+# models of their own.
 def run_rows(rows, build, cache, jobs):
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
                              check=True).stdout
     for name in os.listdir(build):
-        if name.endswith(".out"):
+        if name.endswith((".out", ".eqy")):
             os.remove(os.path.join(build, name))
+    logs = os.path.join(build, "logs")
+    shutil.rmtree(logs, ignore_errors=True)
+    os.makedirs(logs)
     base = os.path.join(build, "base")
     extract(archive, base)
     verdicts = {}
+    details = {}
     lines = {}
     own = []
     proofs = []
@@ -370,19 +453,21 @@ def run_rows(rows, build, cache, jobs):
             verdicts[row["id"]] = "no test"
             continue
         path = os.path.join(base, row["file"])
-        line = None
+        index = None
         if os.path.isfile(path):
             with open(path) as f:
-                index = locate(row, f.read().split("\n"))
-            line = None if index is None else index + 1
-        if line is None:
+                text = f.read().split("\n")
+            index = locate(row, text)
+        if index is None:
             verdicts[row["id"]] = "line gone"
             continue
-        lines[row["id"]] = line
+        lines[row["id"]] = index + 1
         if row["test"].startswith("eqy:"):
             proofs.append(row)
-        elif selectable(row["old"], row["new"], int(row["id"][1:])):
-            groups.setdefault(test_of(row)[2], []).append((row, line))
+            continue
+        choice = selection(row, text, index)
+        if choice:
+            groups.setdefault(test_of(row)[2], []).append((row, choice))
         else:
             own.append(row)
 
@@ -391,23 +476,45 @@ def run_rows(rows, build, cache, jobs):
         work = os.path.join(build, f"shared{lanes}")
         kept = shared_copy(group, archive, work, lanes) if len(group) > 1 else []
         if kept:
-            shared[lanes] = (work, [row for row, _ in kept])
-        own += [row for row, line in group if (row, line) not in kept]
+            shared[lanes] = (work, kept)
+        else:
+            shutil.rmtree(work, ignore_errors=True)
+        own += [row for row, _ in group if row not in kept]
 
     tests = {test_of(row) for row in own}
     tests |= {test_of(row) for _, members in shared.values() for row in members}
     tests = sorted(tests, key=lambda t: -t[2])
-    checks = {}
+    base_lanes = sorted({t[2] for t in tests}, reverse=True)
+
+    targets = []
+    for row in proofs:
+        work = os.path.join(build, row["id"])
+        apply(row, archive, work)
+        targets.append((row["id"], [], eqy_line(row, base, work)))
+
     # the models of several lane counts share the C objects of one tree,
     # which are built first so that their builds do not race
     common = (f"\t+-$(MAKE) -C {base} -s {base}/build/c/libdvc.a "
               f"{base}/build/coverage_constant.vlt BUILD={base}/build "
               f"DV_CACHE_DIR={cache} > {base}/common.out 2>&1\n")
-    targets = [("base-common", [], common)]
-    targets += [(f"base{lanes}", ["base-common"], build_line(base, lanes, cache))
-                for lanes in sorted({t[2] for t in tests}, reverse=True)]
-    for lanes, (work, members) in shared.items():
+    targets.append(("base-common", [], common))
+    for lanes in base_lanes:
+        targets.append((f"base{lanes}", ["base-common"], build_line(base, lanes, cache)))
+    for lanes, (work, members) in sorted(shared.items(), reverse=True):
         targets.append((f"shared{lanes}", [], build_line(work, lanes, cache)))
+
+    def own_targets(row, after):
+        work = os.path.join(build, row["id"])
+        apply(row, archive, work)
+        lanes = test_of(row)[2]
+        return [(f"{row['id']}-model", after, build_line(work, lanes, cache)),
+                (row["id"], [f"{row['id']}-model"],
+                 run_line(row["id"], work, test_of(row), work + ".out"))]
+
+    for row in sorted(own, key=lambda r: -test_of(r)[2]):
+        targets += own_targets(row, [f"base{test_of(row)[2]}"])
+
+    checks = {}
     for k, test in enumerate(tests):
         checks[test] = [f"{build}/run-base{k}.out"]
         targets.append((f"run-base{k}", [f"base{test[2]}"],
@@ -418,52 +525,75 @@ def run_rows(rows, build, cache, jobs):
             targets.append((f"run-shared{lanes}-{k}", [f"shared{lanes}"],
                             run_line(f"shared{lanes}-{k}", work, test, checks[test][-1],
                                      "+MUTANT=0")))
-    write_make(os.path.join(build, "base.mk"), targets)
-    run_make(os.path.join(build, "base.mk"), build, jobs)
-    unmutated = {test: [verdict(out) for out in outs] for test, outs in checks.items()}
-
-    # a shared model that fails a test with no fault selected runs that test's
-    # rows on models of their own
-    for lanes, (work, members) in shared.items():
-        for row in list(members):
-            results = unmutated[test_of(row)]
-            if len(results) > 1 and results[0] == "survived" and results[1] != "survived":
-                members.remove(row)
-                own.append(row)
-
-    targets = []
-    for row in sorted(own, key=lambda r: -test_of(r)[2]):
-        work = os.path.join(build, row["id"])
-        apply(row, archive, work)
-        targets.append((row["id"], [], sim_line(test_of(row), work, cache, work + ".out")))
-    for lanes, (work, members) in shared.items():
         for row in members:
             out = os.path.join(build, row["id"] + ".out")
-            targets.append((row["id"], [], run_line(row["id"], work, test_of(row), out,
-                                                    f"+MUTANT={int(row['id'][1:])}")))
-    for row in proofs:
-        work = os.path.join(build, row["id"])
-        apply(row, archive, work)
-        targets.append((row["id"], [], eqy_line(row, base, work)))
+            targets.append((row["id"], [f"shared{lanes}"],
+                            run_line(row["id"], work, test_of(row), out,
+                                     f"+MUTANT={int(row['id'][1:])}")))
     write_make(os.path.join(build, "mutants.mk"), targets)
     run_make(os.path.join(build, "mutants.mk"), build, jobs)
 
+    # a model that did not build fails every run on it with "crash, No such
+    # file or directory", so its log tail is given instead
+    failed = {}
+    for lanes in base_lanes:
+        failed[(base, lanes)] = model_log(logs, base, lanes)
+    for lanes, (work, members) in shared.items():
+        failed[(work, lanes)] = model_log(logs, work, lanes)
+    unmutated = {}
+    for test, outs in checks.items():
+        unmutated[test] = ["build error" if failed[(base, test[2])] else verdict(outs[0])]
+        unmutated[test] += [verdict(out) for out in outs[1:]]
+
+    moved = []
+    for lanes, (work, members) in shared.items():
+        for row in list(members):
+            results = unmutated[test_of(row)]
+            if results[0] == "survived" and results[-1] != "survived":
+                members.remove(row)
+                moved.append(row)
+    if moved:
+        targets = []
+        for row in moved:
+            targets += own_targets(row, [])
+        write_make(os.path.join(build, "moved.mk"), targets)
+        run_make(os.path.join(build, "moved.mk"), build, jobs)
+        own += moved
+
     for row in proofs:
-        with open(os.path.join(build, row["id"] + ".out"), errors="replace") as f:
-            done = [l for l in f.read().splitlines() if " DONE " in l]
+        out = os.path.join(build, row["id"] + ".out")
+        done = [l for l in tail(out, 10**6) if " DONE " in l]
         proved = bool(done) and "DONE (PASS" in done[-1]
         verdicts[row["id"]] = "proved equivalent" if proved else "not proved equivalent"
+        if not proved:
+            details[row["id"]] = (out, tail(out))
     for row in own + [row for _, members in shared.values() for row in members]:
-        result = unmutated[test_of(row)][0]
+        test = test_of(row)
+        out = os.path.join(build, row["id"] + ".out")
+        model = os.path.join(build, row["id"]) if row in own else shared[test[2]][0]
+        result = unmutated[test][0]
         if result != "survived":
             verdicts[row["id"]] = f"test fails unmutated ({result})"
-        else:
-            verdicts[row["id"]] = verdict(os.path.join(build, row["id"] + ".out"))
+            log = failed[(base, test[2])] or checks[test][0]
+            details[row["id"]] = (log, tail(log))
+            continue
+        log = model_log(logs, model, test[2]) if row in own else None
+        if log:
+            verdicts[row["id"]] = "build error"
+            details[row["id"]] = (log, tail(log))
+            continue
+        verdicts[row["id"]] = verdict(out)
+        if verdicts[row["id"]] in ("timeout", "crash", "no result"):
+            run_log = os.path.join(model, "logs", row["id"] + ".log")
+            kept = os.path.join(logs, row["id"] + ".log")
+            if os.path.isfile(run_log):
+                shutil.copyfile(run_log, kept)
+            details[row["id"]] = (kept, tail(out, 3) + tail(kept))
     for name in os.listdir(build):
         path = os.path.join(build, name)
-        if os.path.isdir(path):
+        if os.path.isdir(path) and name != "logs":
             shutil.rmtree(path, ignore_errors=True)
-    return [(verdicts[row["id"]], lines.get(row["id"])) for row in rows]
+    return [(verdicts[row["id"]], lines.get(row["id"]), details.get(row["id"])) for row in rows]
 
 
 def run(build, cache, jobs, only):
@@ -484,7 +614,7 @@ def run(build, cache, jobs, only):
     survivors = []
     known = []
     results = run_rows(rows, build, cache, jobs)
-    for row, (verdict, line) in zip(rows, results):
+    for row, (verdict, line, detail) in zip(rows, results):
         if verdict in ("killed", "proved equivalent"):
             pass
         elif row["status"] == "known":
@@ -496,7 +626,11 @@ def run(build, cache, jobs, only):
         if line and line != int(row["line"]):
             where += f" (table {row['line']})"
         print(f"{row['id']} {row['unit']} {where} {row['test']} {verdict}")
-    proved = sum(1 for verdict, _ in results if verdict == "proved equivalent")
+        if detail:
+            path, lines = detail
+            print(f"    last lines of {os.path.relpath(path)}:")
+            print("\n".join("    " + line for line in lines))
+    proved = sum(1 for verdict, _, _ in results if verdict == "proved equivalent")
     print(f"mutants: {len(settled)} waived, {proved} proved equivalent, {len(known)} known survivors")
     print(f"{len(rows) - len(survivors) - len(known)} passed, {len(survivors)} failed")
     return 1 if survivors else 0
