@@ -42,3 +42,30 @@ qloss: $(QLOSS_BINS)
 	@awk '{ printf "%-6s %-6s %-5s %-6s %-5s %-6s %-8s %-6s loss %6.3f cost %6.3f\n", \
 		$$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$17, $$19 }' $(QLOSS_BUILD)/results
 	@test $$(wc -l < $(QLOSS_BUILD)/results) -eq $$(( $(words $(QLOSS_WIDTHS)) * $(words $(QLOSS_RUNS)) ))
+
+# Pilot-only mode with phase noise off: both models on one channel per run,
+# format, pilot averaging across polarizations and spacing, with the carrier
+# turned by 0.5 rad as in the AWGN test. The program built with the package
+# widths serves, because the search is idle in this mode.
+PILOT_NOISE_WORDS ?= 4000
+PILOT_NOISE_PHASE ?= 0.5
+PILOT_NOISE_RUNS ?= qpsk:0:32 qpsk:1:32 16qam:0:32 16qam:1:32 64qam:0:32 64qam:1:32
+PILOT_NOISE_DIR = $(QLOSS_BUILD)/pilot
+PILOT_NOISE_PROGRAM = $(QLOSS_BUILD)/trg_qloss_$(subst :,_,$(firstword $(QLOSS_WIDTHS)))
+
+.PHONY: pilot-noise
+
+pilot-noise: $(PILOT_NOISE_PROGRAM)
+	@mkdir -p $(PILOT_NOISE_DIR)
+	@rm -f $(PILOT_NOISE_DIR)/*.log
+	@printf '%s\n' $(PILOT_NOISE_RUNS) | xargs -P $(QLOSS_JOBS) -L 1 sh -c '\
+		set -- $$(echo $$0 | tr : " "); log=$(PILOT_NOISE_DIR)/$$1-avg$$2-s$$3.log; \
+		$(PILOT_NOISE_PROGRAM) -f $$1 -m pilot -v $$2 -S $$3 -o $(PILOT_NOISE_PHASE) -l 0 -d 0 \
+			-n $(PILOT_NOISE_WORDS) -s $(QLOSS_SEED) > $$log 2>&1 || { echo "FAIL $$log"; tail -1 $$log; }'
+	@cat $(PILOT_NOISE_DIR)/*.log | grep '^pilot ' | sort -k2,2 -k4,4n > $(PILOT_NOISE_DIR)/results
+	@echo "penalty at BER 1e-2 in dB, phase error variance in rad^2 at the SNR of BER 1e-2"
+	@printf '%-6s %-3s %-4s %-7s %-8s %-10s %-9s %-13s %-22s %s\n' format avg S double bit-true difference \
+		predicted from-measured "estimate pred/double" "interpolated pred/double/bit-true"
+	@awk '{ printf "%-6s %-3s %-4s %-7.3f %-8.3f %-10.3f %-9.3f %-13.3f %.2e %.2e      %.2e %.2e %.2e\n", \
+		$$2, $$4, $$6, $$9, $$11, $$13, $$15, $$17, $$21, $$23, $$29, $$31, $$33 }' $(PILOT_NOISE_DIR)/results
+	@test $$(wc -l < $(PILOT_NOISE_DIR)/results) -eq $(words $(PILOT_NOISE_RUNS))

@@ -15,9 +15,16 @@
 #define TAPS 0x48000000u
 #define SEED_X 0x00000001u
 #define SEED_Y 0x0000ACE1u
+#define PILOT_POWER (2.0 * TRG_PILOT_LEVEL * TRG_PILOT_LEVEL)
+#define MAX_SPACING 128
+#define PHASE_STEPS 241
 
 static const char *format_names[3] = {"qpsk", "16qam", "64qam"};
 static const char *mode_names[3] = {"pilot", "pb", "blind"};
+
+static const int levels_qpsk[2] = {-36, 36};
+static const int levels_16qam[4] = {-48, -16, 16, 48};
+static const int levels_64qam[8] = {-56, -40, -24, -8, 8, 24, 40, 56};
 
 struct run {
     int format;
@@ -26,12 +33,23 @@ struct run {
     int sliding;
     int window;
     int joint;
+    int pol_avg;
+    int spacing;
+    double phase;
     double linewidth;
     double dispersion;
     long words;
     int seed;
     double first_snr;
     double step;
+};
+
+/* derotation phase error of the payload, per point and per distance t from
+ * the estimate on the left */
+struct phase_stats {
+    double count[MAX_POINTS][MAX_SPACING];
+    double sum[MAX_POINTS][MAX_SPACING];
+    double square[MAX_POINTS][MAX_SPACING];
 };
 
 /* the two channels of a run share the seed, so both models see the same
@@ -42,6 +60,10 @@ struct path {
     void *channel;
     long sent;
     long received;
+    int points;
+    long point_start[MAX_POINTS];
+    const struct run *run;
+    struct phase_stats *phase;
     uint32_t out[TRG_DATA_WORDS];
     double sym[4 * LANES];
 };
@@ -80,6 +102,44 @@ static void pack(const double *sym, uint32_t *data)
     }
 }
 
+static int point_of(const struct path *path, long index)
+{
+    for (int k = path->points - 1; k >= 0; k--)
+        if (index >= path->point_start[k])
+            return index >= path->point_start[k] + SETTLE_WORDS ? k : -1;
+    return -1;
+}
+
+/* The phase applied by the coarse derotation is read back as the angle
+ * between the input and the coarse symbol, and compared with the carrier
+ * phase of the channel. In pilot-only mode it is the whole correction. */
+static void add_phase_errors(struct path *path, long index)
+{
+    const struct trg_core *core = path->model;
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct run *run = path->run;
+    int point = point_of(path, index);
+
+    if (point < 0 || !word->framed || word->index != index)
+        return;
+    for (int i = 0; i < LANES; i++) {
+        const struct trg_sym *sym = trg_sym_at(core, index * LANES + i);
+        if (sym->pilot)
+            continue;
+        long t = (word->position + i + run->spacing / 2) % run->spacing;
+        for (int p = 0; p < 2; p++) {
+            double cross = sym->rq[p] * sym->ci[p] - sym->ri[p] * sym->cq[p];
+            double dot = sym->ri[p] * sym->ci[p] + sym->rq[p] * sym->cq[p];
+            if (cross == 0 && dot == 0)
+                continue;
+            double error = remainder(atan2(cross, dot) - run->phase, 2.0 * TRG_PI);
+            path->phase->count[point][t] += 1;
+            path->phase->sum[point][t] += error;
+            path->phase->square[point][t] += error * error;
+        }
+    }
+}
+
 static void drain(struct path *path)
 {
     uint32_t pilot[TRG_PILOT_WORDS];
@@ -97,23 +157,35 @@ static void drain(struct path *path)
             fprintf(stderr, "trg_qloss: output word %ld no longer held\n", path->received);
             exit(1);
         }
+        if (path->phase)
+            add_phase_errors(path, path->received);
         path->received++;
     }
 }
 
 static void start(struct path *path, const struct run *run, int exact)
 {
-    uint32_t mode = (uint32_t)run->format | (uint32_t)run->est_mode << 2 | 1u << 6;
+    uint32_t spacing_code = run->spacing == 32 ? 0 : run->spacing == 64 ? 1 : 2;
+    uint32_t mode = (uint32_t)run->format | (uint32_t)run->est_mode << 2 | spacing_code << 4 |
+                    (uint32_t)run->pol_avg << 6;
     uint32_t bps = (run->phases == 16) | run->sliding << 1 |
                    (run->window == 16 ? 0 : run->window == 32 ? 1 : 2) << 2 | run->joint << 4;
     uint32_t idle[TRG_DATA_WORDS] = {0};
 
     memset(path, 0, sizeof(*path));
     path->exact = exact;
+    path->run = run;
+    if (run->est_mode == 0) {
+        path->phase = calloc(1, sizeof(struct phase_stats));
+        if (!path->phase) {
+            fprintf(stderr, "trg_qloss: out of memory\n");
+            exit(1);
+        }
+    }
     path->model = exact ? trg_dmodel_new(LANES) : trg_model_new(LANES);
     path->channel = trg_channel_new(LANES, run->seed);
-    trg_channel_set_frame(path->channel, 1, run->format, 32, 0, TAPS, SEED_X, SEED_Y, 64);
-    trg_channel_set_phase(path->channel, run->linewidth, 0.0, 0.0);
+    trg_channel_set_frame(path->channel, 1, run->format, run->spacing, 0, TAPS, SEED_X, SEED_Y, 64);
+    trg_channel_set_phase(path->channel, run->linewidth, 0.0, run->phase);
     trg_channel_set_dispersion(path->channel, run->dispersion);
 
     for (int k = 0; k < 4; k++)
@@ -159,6 +231,190 @@ static void flush(struct path *path)
     }
 }
 
+static const int *format_levels(int format, int *count)
+{
+    *count = format == 0 ? 2 : format == 1 ? 4 : 8;
+    return format == 0 ? levels_qpsk : format == 1 ? levels_16qam : levels_64qam;
+}
+
+static double payload_power(int format)
+{
+    int count;
+    const int *levels = format_levels(format, &count);
+    double sum = 0;
+    for (int k = 0; k < count; k++)
+        sum += levels[k] * levels[k];
+    return 2.0 * sum / count;
+}
+
+/* The 8-bit input rounding adds 1/12 per component to the channel noise, of
+ * pilots and payload alike. */
+static double noise_power(int format, double snr)
+{
+    return payload_power(format) / pow(10.0, snr / 10.0) + 1.0 / 6.0;
+}
+
+static double gauss_tail(double x)
+{
+    return 0.5 * erfc(x / M_SQRT2);
+}
+
+static double axis_errors(const int *levels, int count, int sent, double value, double sigma)
+{
+    double errors = 0;
+    for (int j = 0; j < count; j++) {
+        if (j == sent)
+            continue;
+        double low = j == 0 ? -INFINITY : 0.5 * (levels[j - 1] + levels[j]);
+        double high = j == count - 1 ? INFINITY : 0.5 * (levels[j] + levels[j + 1]);
+        double chance = gauss_tail((low - value) / sigma) - gauss_tail((high - value) / sigma);
+        errors += chance * __builtin_popcount((unsigned)((j ^ j >> 1) ^ (sent ^ sent >> 1)));
+    }
+    return errors;
+}
+
+/* BER of the constellation turned by phi, Gray mapped per axis */
+static double turned_ber(int format, double sigma, double phi)
+{
+    int count;
+    const int *levels = format_levels(format, &count);
+    double c = cos(phi), s = sin(phi), errors = 0;
+
+    for (int i = 0; i < count; i++)
+        for (int q = 0; q < count; q++) {
+            errors += axis_errors(levels, count, i, levels[i] * c - levels[q] * s, sigma);
+            errors += axis_errors(levels, count, q, levels[i] * s + levels[q] * c, sigma);
+        }
+    return errors / (count * count * 2 * (format + 1));
+}
+
+/* Phase error variance in rad^2, to first order in the noise. A pilot
+ * position contributes one product per polarization that the estimate
+ * averages, and the pair estimates on either side of a symbol share the
+ * middle pilot, so its phase at distance t from the left estimate is
+ * (1 - x)/2 phi(k - 1) + 1/2 phi(k) + x/2 phi(k + 1) with x = t / S. */
+static double position_variance(const struct run *run, double snr)
+{
+    return noise_power(run->format, snr) / (2.0 * PILOT_POWER) / (run->pol_avg ? 2 : 1);
+}
+
+static double interpolated_variance(const struct run *run, double snr, int t)
+{
+    double x = (double)t / run->spacing;
+    return position_variance(run, snr) * ((1 - x) * (1 - x) + 1 + x * x) / 4.0;
+}
+
+/* mean BER over the payload positions of a spacing, the pilot sitting at
+ * t = S/2, with a Gaussian phase error of the interpolated variance times
+ * scale */
+static double predicted_ber(const struct run *run, double snr, double scale)
+{
+    double sigma = sqrt(noise_power(run->format, snr) / 2.0);
+    double widest = sqrt(scale * interpolated_variance(run, snr, 0));
+    double phi[PHASE_STEPS], ber[PHASE_STEPS], total = 0;
+
+    for (int k = 0; k < PHASE_STEPS; k++) {
+        phi[k] = widest * 8.0 * (2.0 * k / (PHASE_STEPS - 1) - 1.0);
+        ber[k] = turned_ber(run->format, sigma, phi[k]);
+    }
+    for (int t = 0; t < run->spacing; t++) {
+        if (t == run->spacing / 2)
+            continue;
+        double variance = scale * interpolated_variance(run, snr, t), weights = 0, sum = 0;
+        for (int k = 0; k < PHASE_STEPS; k++) {
+            double weight = exp(-phi[k] * phi[k] / (2.0 * variance));
+            weights += weight;
+            sum += weight * ber[k];
+        }
+        total += sum / weights;
+    }
+    return total / (run->spacing - 1);
+}
+
+static double predicted_snr(const struct run *run, double theory, double scale)
+{
+    double low = theory, high = theory + 6.0;
+    for (int k = 0; k < 40; k++) {
+        double middle = 0.5 * (low + high);
+        if (predicted_ber(run, middle, scale) > TARGET_BER)
+            low = middle;
+        else
+            high = middle;
+    }
+    return 0.5 * (low + high);
+}
+
+static double measured_variance(const struct phase_stats *phase, int point, int spacing, int t)
+{
+    double count = 0, square = 0;
+    for (int k = 0; k < spacing; k++) {
+        if (k == spacing / 2 || (t >= 0 && k != t))
+            continue;
+        count += phase->count[point][k];
+        square += phase->square[point][k];
+    }
+    return count > 0 ? square / count : -1;
+}
+
+static double mean_error(const struct phase_stats *phase, int point, int spacing)
+{
+    double count = 0, sum = 0;
+    for (int k = 0; k < spacing; k++) {
+        if (k == spacing / 2)
+            continue;
+        count += phase->count[point][k];
+        sum += phase->sum[point][k];
+    }
+    return sum / count;
+}
+
+static double mean_variance(const struct run *run, double snr)
+{
+    double sum = 0;
+    for (int t = 0; t < run->spacing; t++)
+        if (t != run->spacing / 2)
+            sum += interpolated_variance(run, snr, t);
+    return sum / (run->spacing - 1);
+}
+
+/* Measured variances are referred to the SNR of BER 1e-2 by the noise power
+ * and averaged over the points. */
+static void report_pilot(struct path *paths, const struct run *run, const double *snr, int points,
+                         double theory, double fixed, double exact)
+{
+    double estimate[2] = {0, 0}, interpolated[2] = {0, 0};
+
+    for (int k = 0; k < points; k++) {
+        double at_estimate[2], over_payload[2];
+        for (int m = 0; m < 2; m++) {
+            at_estimate[m] = measured_variance(paths[m].phase, k, run->spacing, 0);
+            over_payload[m] = measured_variance(paths[m].phase, k, run->spacing, -1);
+            if (at_estimate[m] < 0 || over_payload[m] < 0) {
+                fprintf(stderr, "trg_qloss: no phase error measured at %.2f dB\n", snr[k]);
+                exit(1);
+            }
+            double scale = noise_power(run->format, theory) / noise_power(run->format, snr[k]);
+            estimate[m] += at_estimate[m] * scale / points;
+            interpolated[m] += over_payload[m] * scale / points;
+        }
+        printf("phase snr %.2f estimate fixed %.3e double %.3e predicted %.3e "
+               "interpolated fixed %.3e double %.3e predicted %.3e mean fixed %.1e double %.1e\n",
+               snr[k], at_estimate[0], at_estimate[1], interpolated_variance(run, snr[k], 0),
+               over_payload[0], over_payload[1], mean_variance(run, snr[k]),
+               mean_error(paths[0].phase, k, run->spacing), mean_error(paths[1].phase, k, run->spacing));
+    }
+    /* the second prediction takes the variance the double model measured */
+    double predicted = mean_variance(run, theory);
+    printf("pilot %s avg %d S %d penalty double %.3f fixed %.3f difference %.3f predicted %.3f "
+           "from_measured %.3f estimate variance predicted %.3e double %.3e fixed %.3e "
+           "interpolated variance predicted %.3e double %.3e fixed %.3e\n",
+           format_names[run->format], run->pol_avg, run->spacing, exact - theory, fixed - theory,
+           fixed - exact, predicted_snr(run, theory, 1.0) - theory,
+           predicted_snr(run, theory, interpolated[1] / predicted) - theory,
+           interpolated_variance(run, theory, 0), estimate[1], estimate[0], predicted,
+           interpolated[1], interpolated[0]);
+}
+
 static double ber(void *channel, int point)
 {
     double bits = trg_channel_bits(channel, point);
@@ -168,18 +424,23 @@ static double ber(void *channel, int point)
 static void usage(void)
 {
     fprintf(stderr,
-            "usage: trg_qloss [-f qpsk|16qam|64qam] [-m pb|blind] [-p phases] [-a block|sliding]\n"
-            "                 [-w window] [-j 0|1] [-l linewidth_hz] [-d ps_per_nm] [-n words]\n"
+            "usage: trg_qloss [-f qpsk|16qam|64qam] [-m pilot|pb|blind] [-p phases]\n"
+            "                 [-a block|sliding] [-w window] [-j 0|1] [-v pol_avg] [-S spacing]\n"
+            "                 [-o phase_rad] [-l linewidth_hz] [-d ps_per_nm] [-n words]\n"
             "                 [-s seed] [-r first_snr_db] [-t step_db]\n");
     exit(2);
 }
 
 int main(int argc, char **argv)
 {
-    struct run run = {1, 1, 16, 1, 32, 1, 100e3, 0.0, 4000, 1, 0.0, 0.25};
+    struct run run = {
+        .format = 1, .est_mode = 1, .phases = 16, .sliding = 1, .window = 32, .joint = 1,
+        .pol_avg = 1, .spacing = 32, .phase = 0.0, .linewidth = 100e3, .dispersion = 0.0,
+        .words = 4000, .seed = 1, .first_snr = 0.0, .step = 0.25,
+    };
     int option;
 
-    while ((option = getopt(argc, argv, "f:m:p:a:w:j:l:d:n:s:r:t:")) != -1) {
+    while ((option = getopt(argc, argv, "f:m:p:a:w:j:v:S:o:l:d:n:s:r:t:")) != -1) {
         switch (option) {
         case 'f': run.format = lookup(optarg, format_names, 3); break;
         case 'm': run.est_mode = lookup(optarg, mode_names, 3); break;
@@ -187,6 +448,9 @@ int main(int argc, char **argv)
         case 'a': run.sliding = !strcmp(optarg, "sliding"); break;
         case 'w': run.window = atoi(optarg); break;
         case 'j': run.joint = atoi(optarg); break;
+        case 'v': run.pol_avg = atoi(optarg) != 0; break;
+        case 'S': run.spacing = atoi(optarg); break;
+        case 'o': run.phase = atof(optarg); break;
         case 'l': run.linewidth = atof(optarg); break;
         case 'd': run.dispersion = atof(optarg); break;
         case 'n': run.words = atol(optarg); break;
@@ -196,7 +460,8 @@ int main(int argc, char **argv)
         default: usage();
         }
     }
-    if (optind != argc || run.words < 1 || run.step <= 0)
+    if (optind != argc || run.words < 1 || run.step <= 0 ||
+        (run.spacing != 32 && run.spacing != 64 && run.spacing != 128))
         usage();
 
     double theory = trg_snr_for_ber(run.format, TARGET_BER);
@@ -217,6 +482,8 @@ int main(int argc, char **argv)
         }
         snr[points] = run.first_snr + points * run.step;
         for (int k = 0; k < 2; k++) {
+            paths[k].point_start[points] = paths[k].sent;
+            paths[k].points = points + 1;
             trg_channel_set_noise(paths[k].channel, snr[points]);
             trg_channel_set_point(paths[k].channel, points, SETTLE_WORDS);
             run_words(&paths[k], run.words + SETTLE_WORDS);
@@ -253,8 +520,11 @@ int main(int argc, char **argv)
            format_names[run.format], mode_names[run.est_mode], TRG_BPS_GRID, TRG_BPS_RED_W,
            TRG_BPS_COEF_SHIFT, TRG_BPS_ERR_MAX, run.linewidth, run.dispersion, fixed, exact,
            theory, fixed - exact, exact - theory);
+    if (run.est_mode == 0)
+        report_pilot(paths, &run, snr, points, theory, fixed, exact);
 
     for (int k = 0; k < 2; k++) {
+        free(paths[k].phase);
         if (k)
             trg_dmodel_free(paths[k].model);
         else
