@@ -31,6 +31,7 @@ PERF_SLIP_RUNS = $(foreach m,$(PERF_MODES),$(foreach a,$(PERF_SLIPS),$(foreach w
 PERF_RUNS = \
 	rsnr_pb_100k:rsnr_cost:301:+EST=1,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.75,+SNR_STEP=0.25,$(PERF_RSNR) \
 	rsnr_blind_100k:rsnr_cost:302:+EST=2,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.75,+SNR_STEP=0.25,$(PERF_RSNR) \
+	rsnr_pilot_100k:rsnr_cost:305:+EST=0,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=14,+SNR_STEP=0.25,$(PERF_RSNR) \
 	qloss_pb_1m:rsnr_cost:303:+EST=1,+LINEWIDTH=1e6,+CD=10000,+SNR_LOW=15,+SNR_STEP=0.5,$(PERF_RSNR) \
 	qloss_blind_1m:rsnr_cost:304:+EST=2,+LINEWIDTH=1e6,+CD=10000,+SNR_LOW=15,+SNR_STEP=0.5,$(PERF_RSNR) \
 	throughput_modes:throughput:330:+MODES,+WORDS=1024 \
