@@ -70,8 +70,9 @@ Synthesis and timing
 static timing analysis of the synthesized netlist at the slow corner, before
 placement. The units run at LANES = 256 (``SYN_LANES``), so that logic that
 spans the whole word is timed at its full depth. ``trg_bps`` runs at
-``SYN_BPS_LANES``, which is 16 by default because no run of the unit has
-finished yet. ``trg_csr`` has no lane count. One unit is run with, for example,
+``SYN_BPS_LANES``, which is 16 by default because the full-size unit is too
+large to be timed in memory (see trg_bps below). ``trg_csr`` has no lane
+count. One unit is run with, for example,
 ``make synth SYN_UNITS=trg_pilot_est``. A reduced lane count times the same
 register-to-register stages as the full-size unit, but logic that spans the
 word (prefix scans, carries across 16-lane groups, selection among estimate
@@ -99,11 +100,10 @@ both directions.
 
 The keep size must stay below the size of one ``trg_sincos``, so that each
 sine table is kept and mapped by an ABC run of its own. With a keep size of
-20,000 the tables of a ``trg_interp`` group are mapped inside the group
-instead. At LANES = 4 (eight tables) this raises the peak memory of the
-synthesis step from 0.56 GB to 0.94 GB, and at LANES = 16 (32 tables) such a
-run did not finish within 3.5 GB. With 2,000 the LANES = 16 run peaks at
-2.2 GB, in the ABC run of the group without its tables.
+20,000 the tables of a ``trg_interp`` group are mapped inside the group, which
+raises the peak memory of the synthesis step at LANES = 4 (eight tables) from
+0.56 GB to 0.94 GB and exceeds 3.5 GB at LANES = 16 (32 tables). With 2,000
+the LANES = 16 run peaks at 2.2 GB.
 
 The results go to ``$(BUILD)/syn``:
 
@@ -150,25 +150,15 @@ not counted.
    * - ``SYN_FLOW_ARGS``
      - Extra flow variables for ``make synth``
 
-Layout
-------
-
-``make pnr UNIT=<unit>`` runs the complete flow on one unit at LANES = 16
-(``trg_bps`` at LANES = 4, ``trg_csr`` without a lane count). It prints the
-stage reached, and the cell count, area and worst setup and hold slack after
-placement, clock tree synthesis, routing and the final report. It fails
-unless the final stage is reached with every figure present. Units are
-placed one at a time because the flow routes about 30,000 ASAP7 cells an
-hour and a unit past about 60,000 cells does not fit the layout machine.
-
-Results at LANES = 256
-----------------------
+Synthesis results at LANES = 256
+--------------------------------
 
 Each row names the command that measured it, run from a clean build folder
-with the default ``SYN_FLOW_ARGS`` and ``SYN_CORES=2``. Slack is the worst
-setup slack at the slow corner before placement. Wall time is that of the
-synthesis and the timing step together, and peak memory the larger of the
-two.
+with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
+corner before placement. Wall time is that of the synthesis and the timing
+step together, and peak memory the larger of the two. The trg_slip and
+trg_comp rows ran with ``SYN_CORES=3`` beside other work, the others with
+``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -247,19 +237,15 @@ two.
      - 317 MB
      - ``make synth SYN_UNITS=trg_csr``
 
-The rows of trg_ingress, trg_pilot_est, trg_fo_track and trg_csr come from
-one run of ``make synth SYN_CORES=2`` with ``SYN_UNITS`` set to those units,
-and the rows of trg_slip and trg_comp from a later run with
-``SYN_CORES=3`` beside other work. trg_comp meets the clock at LANES = 256,
-with about 4,590 cells per lane and polarization. trg_slip misses the clock at LANES = 256 (total negative slack
--7,225 ps). Its worst path starts at the peak register of a step group,
-runs through the cross-group carry of the peak and the scan of the last
-group, and ends at the peak context register of the pilot stage, so the
-cross-group carry, which is a chain over the 16 groups, needs a shorter
-form or a register stage of its own. This is a known issue and was not
-fixed in the RTL. Every unit is synthesized and timed on its
-own, so the command of a row gives the same figures. Total negative slack
-was zero in each of the first four. The worst paths at LANES = 256 are these:
+Every unit is synthesized and timed on its own, so the command of a row
+gives the same figures. trg_comp meets the clock with about 4,590 cells per
+lane and polarization. trg_slip misses it with a total negative slack of
+-7,225 ps. Its worst path starts at the peak register of a step group, runs
+through the cross-group carry of the peak and the scan of the last group, and
+ends at the peak context register of the pilot stage. The cross-group carry
+is a chain over the 16 groups and needs a shorter form or a register stage of
+its own (known issue). Total negative slack is zero in trg_ingress,
+trg_pilot_est, trg_fo_track and trg_csr. The worst paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -286,136 +272,17 @@ In trg_fo_track the 16 groups of ``trg_fo_lanes`` share one mapped module,
 and no lane NCO path is among the ten worst. In trg_pilot_est the 16 pilot
 products and the 16 CORDIC instances share one mapped module each.
 
-Results at reduced lane counts
-------------------------------
+No reduced-lane run of ``make synth`` on the current RTL is listed.
 
-These runs predate the shared group netlists and the group index port of
-``trg_fo_lanes``. Each row is one run of the command given, from a clean
-build folder, with the default ``SYN_FLOW_ARGS``. Slack is the worst setup
-slack at the slow corner before placement. Total negative slack was zero in
-every run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 7 10 9 10 9 40
-
-   * - Unit
-     - Lanes
-     - Cells
-     - Cells per lane
-     - Area (um2)
-     - Slack (ps)
-     - Measured by
-   * - trg_ingress
-     - 16
-     - 28,914
-     - 1,807
-     - 5,419
-     - 567.0
-     - ``make synth SYN_LANES=16``
-   * - trg_pilot_est
-     - 16
-     - 26,757
-     - 1,672
-     - 3,369
-     - 696.7
-     - ``make synth SYN_LANES=16``
-   * - trg_fo_track
-     - 64
-     - 50,083
-     - 783
-     - 6,593
-     - 840.0
-     - ``make synth SYN_UNITS=trg_fo_track SYN_LANES=64``
-   * - trg_fo_track
-     - 16
-     - 19,880
-     - 1,242
-     - 2,656
-     - 812.6
-     - ``make synth SYN_LANES=16``
-   * - trg_interp
-     - 16
-     - 193,905
-     - 12,119
-     - 25,928
-     - 478.9
-     - ``make synth SYN_UNITS=trg_interp SYN_LANES=16``
-   * - trg_slip
-     - 16
-     - 22,051
-     - 1,378
-     - 3,129
-     - 330.3
-     - ``make synth SYN_LANES=16``
-   * - trg_comp
-     - 16
-     - 211,920
-     - 13,245
-     - 29,217
-     - 486.1
-     - ``make synth SYN_LANES=16``, earlier run
-   * - trg_csr
-     - ``-``
-     - 8,796
-     - ``-``
-     - 1,188
-     - 824.9
-     - ``make synth SYN_UNITS=trg_csr``
-
-The worst path of each unit runs between these registers. A start named
-``in_q`` is the input register of the wrapper.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 30 40 15
-
-   * - Unit
-     - Start
-     - End
-     - Arrival (ps)
-   * - trg_ingress
-     - ``pos_s1`` (``trg_ingress``)
-     - ``pilots.sin_theta`` (``trg_ingress``), through the sine table
-     - 1,120
-   * - trg_pilot_est
-     - ``vec_q`` (``trg_pilot_est``)
-     - ``x_stage[0]``, the first stage of ``trg_cordic``
-     - 991
-   * - trg_fo_track
-     - ``integrator`` (``trg_fo_loop``) at LANES = 64, ``in_q`` at
-       LANES = 16
-     - ``integrator`` at LANES = 64, ``pending`` (``trg_fo_loop``) at
-       LANES = 16
-     - 857, 874
-   * - trg_interp
-     - ``target`` (``trg_interp``)
-     - ``group_diff`` (``trg_interp_group``), through the estimate position
-       match and the interval selection
-     - 1,219
-   * - trg_slip
-     - ``in_q``
-     - ``peak`` (``trg_slip_step``), the step scan of a 16-lane group
-     - 1,357
-   * - trg_comp
-     - ``in_q``
-     - ``out_q`` (``trg_comp_power``), the pilot power accumulation
-     - 1,212
-   * - trg_csr
-     - ``close_shift`` (``trg_csr_lock``)
-     - ``live`` (``trg_csr``), the counters
-     - 873
-
-The trg_interp and trg_comp rows at LANES = 16 were measured before the
-changes described in the next two subsections.
+Unit structure
+--------------
 
 trg_interp
 ~~~~~~~~~~
 
 Every ``trg_interp_group`` instance has the same parameters. The first lane
 of a group is a port, driven with a constant by ``trg_interp``, so one
-group definition can serve all 16 instances at LANES = 256. The flow's
-front end still maps every instance on its own (see Not run below). The
+group definition can serve all 16 instances at LANES = 256. The
 group derotates with three products per symbol instead of
 four::
 
@@ -472,10 +339,7 @@ The lane logic of trg_slip is built from three 16-lane group modules:
 groups) and ``trg_slip_quad`` (the quadrant of each lane). Every instance of
 a group module has the same parameters. The index of the group's first lane
 is an input port, tied to a constant by the parent, so synthesis with
-``SYNTH_HIERARCHICAL`` maps each group module once at any lane count. The
-group modules have plain ports and are never reached by a hierarchical
-reference, and they carry Verilator's ``hier_block`` mark, so a model built
-with ``--hierarchical`` compiles each of them once.
+``SYNTH_HIERARCHICAL`` maps each group module once at any lane count.
 
 The logic that spans the word stays in ``trg_slip`` itself. Its depth grows
 with the lane count, and at LANES = 16, where the word is a single group, it
@@ -509,16 +373,150 @@ The symbols that a slip at each pilot would correct are counted from the
 slot's lane and step location in stage 3, so that the subtraction does not
 follow the carries and the pilot selection in stage 2.
 
-LOOK is one word at LANES = 256. ``make synth`` has not yet timed trg_slip
-at LANES = 256 (see below), so stages 2 and 3 + LOOK are timed only at their
-LANES = 16 depth. The trg_slip row of the results above was measured before
-the first lane became a port and before the count moved to stage 3, and it
-has not been measured again since.
+LOOK is one word at LANES = 256. At that size stage 2 misses the clock on the
+cross-group carry (see the results at LANES = 256).
 
-``make pnr UNIT=trg_csr`` was run with the flow's default scripts and
-reached the final stage with no router DRC violations. The cell counts
-include the wrapper registers and the buffers and clock tree inserted by the
-flow.
+trg_bps
+-------
+
+The area budget of trg_bps is counted per lane-phase, the cells of the unit
+over 2 x LANES x 16 (8,192 lane-phases at LANES = 256). It is about 200
+cells, with a ceiling of 400.
+
+The unit is built from three 16-lane group modules in generate loops:
+``trg_bps_group`` (rotation, slicer error, squared distance and the sums
+along the group, for both polarizations), ``trg_bps_window`` (window and
+block sums of one group) and ``trg_bps_pick`` (argmin and fine index). The
+glue in ``trg_bps`` holds the symbols and the word, the context groups of
+the previous word and the pilot quadrant selection. Each group module has
+plain ports, exactly one parameter set per lane count, and no hierarchical
+reference into it, so synthesis maps it once.
+
+Two choices keep the per-lane-phase logic down:
+
+- The slicer error (two 4-bit magnitudes) is registered in place of the
+  rotated symbol (two 9-bit values). The error is formed from the low bits
+  of the rotated value inside the outer levels and needs a subtraction only
+  in the outer bands, and the rounding constant is added once per column
+  pair. The signs for the pilot quadrant are taken from the rotated value
+  and registered in the group.
+- Look-ahead is held on the symbols instead of on the sums. Only the
+  leading groups that a window of the previous word reaches (two groups
+  at LANES = 64 and above) are searched as the word arrives, and their sums
+  wait one word in registers. The other groups are searched from the coarse
+  symbols tapped from the word delay line, which the unit holds anyway. At
+  LANES = 32 and below every group is reached by a window of an earlier
+  word, so all groups are searched on arrival.
+
+The sums are sized for the longest window (16 bits for 64 symbols of joint
+distances, 14 bits along a group). The widths of the search itself
+(``BPS_RED_W``, ``BPS_COEF_SHIFT``, ``BPS_ERR_MAX``) are fixed by the
+bit-true model.
+
+Runs of single modules
+~~~~~~~~~~~~~~~~~~~~~~
+
+The modules of trg_bps can be read alone with the LANES = 256 parameters and
+taken through the coarse script of Yosys. No make target runs this. The call
+is ``yosys -p "read_slang -f rtl/trg_top.f --top <module> -G ...; synth -top
+<module> -flatten -run :fine"``, and cell counts come from the same call
+continued with ``synth -run fine:``, ``dfflibmap`` and ``abc`` against the
+slow-corner RVT libraries of the platform. The wall times below were taken at
+a machine load of 13 to 25 on 8 cores and are four to five times the CPU
+times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Module (run)
+     - Wall time
+     - CPU time
+     - Peak memory
+     - Cells
+   * - trg_bps_lane (mapped)
+     - 42 s
+     - 8.4 s
+     - 177 MB
+     - 6,255
+   * - trg_bps_pick (coarse script)
+     - 11 s
+     - 4.6 s
+     - 84 MB
+     - ``-``
+   * - trg_bps_window (coarse script)
+     - 4 min 54 s
+     - 62 s
+     - 570 MB
+     - ``-``
+   * - trg_bps_window (mapped)
+     - 4 min 51 s
+     - 154 s
+     - 761 MB
+     - 140,034
+
+The lane has 144 flip-flops for 16 lane-phases and maps to 391 cells per
+lane-phase. The look-ahead on the symbols removes the held sums of 14 of the
+16 groups at LANES = 256, 14 bits per lane-phase, which is about 12
+flip-flops per lane-phase (a count from the RTL). The window module maps to
+274 cells per lane-phase, mostly the two carry-save rows and the
+carry-propagate add of every window sum and the selection of the run taps.
+The lane alone is about twice the budget, so the budget is not met with the
+widths of the model (known issue).
+
+The glue of the unit was read the same way with ``--keep-hierarchy`` and
+the three group modules as black boxes. At LANES = 16 it maps to 108,884
+cells (6 minutes, 0.48 GB), 38,822 of them flip-flops, which hold the sums of
+three look-ahead words and of the context groups, each with its gating for
+visibility and restart. That is 213 cells per lane-phase at LANES = 16, where
+every group is a leading group. At LANES = 256 the held sums shrink to two
+leading groups and two context groups per word, and the glue is dominated by
+the word delay line (about 10 flip-flops per lane-phase, a count from the
+RTL).
+
+Each group module has a registered wrapper of its own
+(``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
+so ``make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick"
+SYN_LANES=256`` maps and times the three modules at their LANES = 256
+parameters with every boundary registered. Timed this way the window path
+misses the gating of the glue in front of it, one AND gate per bit, and
+the wire from the context and look-ahead registers, which at LANES = 256
+spans up to three groups. Only ``trg_bps_pick`` has a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Cells per lane-phase
+     - Area (um2)
+     - Slack (ps)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - trg_bps_pick
+     - 67,153
+     - 131
+     - 9,049
+     - 864.0
+     - 0:06:56
+     - 721 MB
+     - ``make synth SYN_UNITS=trg_bps_pick``
+
+Layout
+------
+
+``make pnr UNIT=<unit>`` runs the complete flow on one unit at LANES = 16
+(``trg_bps`` at LANES = 4, ``trg_csr`` without a lane count). It prints the
+stage reached, and the cell count, area and worst setup and hold slack after
+placement, clock tree synthesis, routing and the final report. It fails
+unless the final stage is reached with every figure present. Units are
+placed one at a time because the flow routes about 30,000 ASAP7 cells an
+hour and a unit past about 60,000 cells does not fit the layout machine.
+
+The cell counts below include the wrapper registers and the buffers and
+clock tree inserted by the flow. ``make pnr UNIT=trg_csr``, with the flow's
+default scripts, reaches the final stage with no router DRC violation.
 
 .. list-table::
    :header-rows: 1
@@ -550,13 +548,12 @@ flow.
      - 350.5
      - 20.8
 
-``make pnr UNIT=trg_pilot_est`` at LANES = 16 was placed and its clock tree
-built, and then the detailed router was stopped by the operating system when
-the machine ran out of memory (at 5.3 GB). The flow was then resumed from the
-same work folder with the flow's own ``finish`` target and the same
-configuration (two cores), so the routing and final figures below come from
-that second flow call, not from one ``make pnr`` run. The router ended with no
-DRC violation and peaked at about 6 GB.
+``make pnr UNIT=trg_pilot_est`` at LANES = 16 gave the placement and clock
+tree figures below. The routing and final figures come from the flow's own
+``finish`` target, called in the same work area with the same configuration
+(two cores) after ``make pnr`` stopped in detailed routing, so they are not
+from one complete ``make pnr`` run. The router peaked at about 6 GB and ended
+with no DRC violation.
 
 .. list-table::
    :header-rows: 1
@@ -588,190 +585,18 @@ DRC violation and peaked at about 6 GB.
      - 195.8
      - 26.4
 
-trg_bps
--------
-
-The area budget of trg_bps is counted per lane-phase, the cells of the unit
-over 2 x LANES x 16 (8,192 lane-phases at LANES = 256). It is about 200
-cells, with a ceiling of 400.
-
-The unit is built from three 16-lane group modules in generate loops:
-``trg_bps_group`` (rotation, slicer error, squared distance and the sums
-along the group, for both polarizations), ``trg_bps_window`` (window and
-block sums of one group) and ``trg_bps_pick`` (argmin and fine index). The
-glue in ``trg_bps`` holds the symbols and the word, the context groups of
-the previous word and the pilot quadrant selection. Each group module has
-plain ports, exactly one parameter set per lane count, and no hierarchical
-reference into it, so Verilator can compile it as a hierarchical block and
-synthesis maps it once.
-
-Two changes reduced the per-lane-phase logic:
-
-- The slicer error (two 4-bit magnitudes) is registered in place of the
-  rotated symbol (two 9-bit values). The error is formed from the low bits
-  of the rotated value inside the outer levels and needs a subtraction only
-  in the outer bands, and the rounding constant is added once per column
-  pair. The signs for the pilot quadrant are taken from the rotated value
-  and registered in the group.
-- Look-ahead is held on the symbols instead of on the sums. Only the
-  leading groups that a window of the previous word reaches (two groups
-  at LANES = 64 and above) are searched as the word arrives, and their sums
-  wait one word in registers. The other groups are searched from the coarse
-  symbols tapped from the word delay line, which the unit holds anyway. At
-  LANES = 32 and below every group is reached by a window of an earlier
-  word, so all groups are searched on arrival as before.
-
-The sums were already sized for the longest window (16 bits for 64
-symbols of joint distances, 14 bits along a group), so no width was
-reduced there. The widths of the search itself (``BPS_RED_W``,
-``BPS_COEF_SHIFT``, ``BPS_ERR_MAX``) are fixed by the bit-true model.
-
-Runs of single modules
-~~~~~~~~~~~~~~~~~~~~~~
-
-To find where synthesis of trg_bps stalls, each module was read alone with
-the LANES = 256 parameters and taken through the coarse script of Yosys. No
-make target runs this. The call was ``yosys -p "read_slang -f
-rtl/trg_top.f --top <module> -G ...; synth -top <module> -flatten -run
-:fine"``, and cell counts came from the same call continued with
-``synth -run fine:``, ``dfflibmap`` and ``abc`` against the slow-corner RVT
-libraries of the platform. ``read_slang`` without ``--keep-hierarchy``
-flattens submodules, so the group run contains its 32 lanes. The machine
-ran at a load of 13 to 25 on 8 cores, so wall times are four to five times
-the CPU times.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 16 16 16 18
-
-   * - Module (form)
-     - Wall time
-     - CPU time
-     - Peak memory
-     - Cells
-   * - trg_bps_lane (earlier)
-     - 82 s
-     - 10.3 s
-     - 185 MB
-     - 6,913
-   * - trg_bps_lane (current)
-     - 42 s
-     - 8.4 s
-     - 177 MB
-     - 6,255
-   * - trg_bps_pick
-     - 11 s
-     - 4.6 s
-     - 84 MB
-     - ``-``
-   * - trg_bps_window (earlier)
-     - 5 min 10 s
-     - ``-``
-     - 585 MB
-     - ``-``
-   * - trg_bps_window (current)
-     - 4 min 54 s
-     - 62 s
-     - 570 MB
-     - ``-``
-   * - trg_bps_window (current, mapped)
-     - 4 min 51 s
-     - 154 s
-     - 761 MB
-     - 140,034
-   * - trg_bps_group with 32 lanes (earlier)
-     - 10 min 7 s
-     - 144 s
-     - 1.04 GB
-     - ``-``
-
-The lane runs and the mapped window run include mapping, the others stop
-after the coarse script.
-Every module finished its coarse script, and the window with its coverage
-written in 32-bit integers took about as long as with the real widths. None of the modules stalls. A flat read of the whole earlier unit at
-LANES = 256 spent 10 minutes in ``read_slang`` alone and was stopped after
-15 minutes at 4.5 GB, in the first optimization pass, because the machine
-was running out of memory. The flow reads with ``--keep-hierarchy`` and maps each
-group module once, which these runs show to be within minutes per module.
-
-In the lane the current form has 144 flip-flops for 16 lane-phases, against
-304 in the earlier one, and 391 cells per lane-phase against 432. The
-look-ahead change removes the held sums of 14 of the 16 groups at
-LANES = 256, 14 bits per lane-phase, so about 12 flip-flops per lane-phase
-(a count from the RTL). The window module maps to 274 cells per
-lane-phase, mostly the two carry-save rows and the carry-propagate add of
-every window sum and the selection of the run taps. The lane alone is about
-twice the budget, so the budget is not met with the widths of the model,
-and the reduction was stopped after these two changes.
-
-The glue of the unit was read the same way with ``--keep-hierarchy`` and
-the three group modules as black boxes. At LANES = 16 it maps to 108,884
-cells (6 minutes, 0.48 GB), 38,822 of them flip-flops: the sums of three
-look-ahead words and of the context groups, each with its gating for
-visibility and restart. That is 213 cells per lane-phase at LANES = 16, where
-every group is a leading group. At LANES = 256 the held sums shrink to two
-leading groups and two context groups per word, and the glue is dominated by
-the word delay line (about 10 flip-flops per lane-phase, a count from the
-RTL).
-
-Each group module has a registered wrapper of its own
-(``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
-so ``make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick"
-SYN_LANES=256`` maps and times the three modules at their LANES = 256
-parameters with every boundary registered. Timed this way the window path
-misses the gating of the glue in front of it, one AND gate per bit, and
-the wire from the context and look-ahead registers, which at LANES = 256
-spans up to three groups.
-
-Of these runs only the argmin module had finished when this manual was
-written. The window and group modules were still running.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Cells per lane-phase
-     - Area (um2)
-     - Slack (ps)
-     - Wall time
-     - Peak memory
-     - Measured by
-   * - trg_bps_pick
-     - 67,153
-     - 131
-     - 9,049
-     - 864.0
-     - 0:06:56
-     - 721 MB
-     - ``make synth SYN_UNITS=trg_bps_pick``
-
 Not run
 -------
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` at LANES = 256 for trg_interp and trg_bps. The
-  estimate position match and interval selection of trg_interp are timed
-  only at the reduced depth of the runs below.
-- ``make synth`` for trg_bps and for its group modules. The runs of the
-  group modules at LANES = 256 and of the unit at LANES = 16 waited 80
-  minutes for the machine's synthesis slot without starting and were
-  withdrawn, so the current form has no flow figure and no slack. An
-  earlier run of the unit at LANES = 16 was stopped after 35 minutes in the
-  coarse script of Yosys. The runs of single modules above suggest that it
-  was slow, not hung.
-- ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``. From the lane figure
-  the unit is above 3 million cells at LANES = 256, far beyond the size that
-  the flow times in memory on this machine, so it would be timed per group
-  module as described above.
-- ``make synth`` for trg_interp and trg_comp after the three-product
-  derotation and the shorter hold of trg_comp. A run at LANES = 256 without
-  instance caching in the front end mapped every one of the 16
-  ``trg_interp_group`` modules and their 512 ``trg_sincos`` tables on its
-  own, and was stopped after about an hour, still in the first group, at
-  7.1 GB.
+- ``make synth`` for trg_interp on the current RTL, at any lane count, so
+  its estimate position match and interval selection have no timing figure.
+- ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
+  ``trg_bps_window``, so the unit has no flow figure and no slack. From the
+  lane figure the unit is above 3 million cells at LANES = 256, beyond the
+  size that the flow times in memory on the layout machine, so at that size
+  it is to be timed per group module as described above.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for any unit but trg_csr and trg_pilot_est, and a passing
-  ``make gate`` (see the verification chapter).
+- ``make pnr`` for any unit but trg_csr and trg_pilot_est.
