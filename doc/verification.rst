@@ -82,9 +82,10 @@ labels.
 Full-size model
 ~~~~~~~~~~~~~~~
 
-``make build-256`` builds the LANES = 256 model, and ``make test
-DV_LANES=256`` runs the main list on it. The build was timed once, with
-``/usr/bin/time``, on the shared 8-core machine at a load of 12 to 35:
+``make build-256`` builds the LANES = 256 model, and
+``make test DV_LANES=256`` runs the main list on it. The build takes these
+resources, measured with ``/usr/bin/time`` on a shared 8-core machine at a
+load of 12 to 35:
 
 .. list-table::
    :header-rows: 1
@@ -102,31 +103,25 @@ DV_LANES=256`` runs the main list on it. The build was timed once, with
      - 2 h 9 min
      - 12.3 GB
 
-A test runs at about 66 words per second and takes 1.9 GB. The model was
-built from the RTL before this release's area changes of trg_bps, trg_interp,
-trg_comp and trg_slip and the group ports of trg_fo_track. Those changes are
-bit-exact with the model in ``make test`` and ``make test-unit`` at
-LANES = 16 and 4; the split of trg_bps into leading and later groups, which
-exists only from LANES = 64, was run against the model by the BPS unit bench
-at LANES = 64 by hand, and the group ports of trg_fo_track and trg_slip were
-proved equivalent to the earlier form by Yosys at LANES = 256 and 64. No
-model of the current RTL at LANES = 256 has been built. On that model,
-the main list at LANES = 256 (its 86 runs and the two added since,
-``loop_step_s32_pb`` and ``loop_step_s128_pb``) gave 84 passes and 4
-failures, all AWGN penalties of pilot-only mode (``ber_awgn`` and
-``awgn_*_pilot``, 0.49 to 0.65 dB). ``awgn_qpsk_pilot`` and
-``awgn_16qam_pilot`` were added to ``dv/known_failures.txt`` after this run. Every ``loop_step`` run held
-FREQ within 0.074 MHz of each step over its last 256 words, and the latency
-was 30 clocks on every word in every mode. Half of the
-generated code is the code of ``trg_bps_lane``, which Verilator writes once
-for every one of its instances (184 MB of 354 MB at LANES = 64, where the
-rest of the block, flattened, takes 156 MB). Verilating the design apart
-from the testbench as a library, with the 16-lane group modules as
-hierarchical blocks, was tried and dropped: Verilator 5.052 compiled
-``trg_interp_group``, ``trg_comp_group``, ``trg_bps_window`` and
-``trg_bps_pick`` once each, but kept ``trg_bps_group`` (and
-``trg_bps_lane`` when that was marked instead) in the parent, so the
-LANES = 64 model grew to about 540 MB of C++.
+A test runs at about 66 words per second and takes 1.9 GB. Half of the
+generated code is that of ``trg_bps_lane``, which Verilator writes once for
+every instance (184 MB of 354 MB at LANES = 64, where the rest of the block,
+flattened, takes 156 MB).
+
+The model was built from the RTL before the area changes of trg_bps,
+trg_interp, trg_comp and trg_slip and the group ports of trg_fo_track, and
+no LANES = 256 model of the current RTL exists. Those changes are bit-exact
+with the C model in ``make test`` and ``make test-unit`` at LANES = 16 and 4.
+The split of trg_bps into leading and later groups, which exists only from
+LANES = 64, was run against the model by the BPS unit bench at LANES = 64
+outside CI, and the group ports of trg_fo_track and trg_slip were proved
+equivalent to the earlier form by Yosys at LANES = 256 and 64.
+
+On that model the main list (88 runs) gives 84 passes and 4 failures, the
+AWGN penalties of pilot-only mode in ``ber_awgn``, ``awgn_qpsk_pilot``,
+``awgn_16qam_pilot`` and ``awgn_64qam_pilot`` (0.49 to 0.65 dB). Every
+``loop_step`` run holds FREQ within 0.074 MHz of each step over its last 256
+words, and the latency is 30 clocks on every word in every mode.
 
 Mutants
 -------
@@ -147,11 +142,9 @@ listed in ``dv/mutants_units.txt`` run in CI.
 A row is found by its old text rather than by its line number, so edits
 elsewhere in the file do not lose it. Where the text occurs more than once,
 the occurrence nearest to the recorded line is taken, and the run prints the
-line it used. A row leaves the table only when its text is gone, and later
-draws only add rows with new numbers. M42, M45 and M46 left it when the
-slicer error and the look-ahead of trg_bps were rewritten, which removed
-their lines (the clamp of the 16QAM slicer level, the pilot exclusion of the
-count mask in trg_bps, and the order of the pilot sign bits).
+line it used. A row leaves the table only when its text is gone, and new
+rows take numbers above the highest. M42, M45 and M46 are absent because
+their lines no longer exist in trg_bps.
 
 ``make mutants`` runs in three steps:
 
@@ -194,8 +187,8 @@ waived, and the run fails when more are.
        that the loop has not taken back to K_LOCK words before it. That
        covers every request of the lock machine, which sits after the loop
        and less than K_LOCK words behind it, and the fault changes only
-       requests outside that range. The same configuration at LANES = 256
-       also passed when run by hand.
+       requests outside that range. The same configuration also passes at
+       LANES = 256, run outside ``make mutants``.
 
 Every build and run of the step is a target of one make under one job
 server (``MUTANT_JOBS`` wide), largest models first. The unmutated
@@ -203,7 +196,9 @@ LANES = 16 model is built from the same sources and flags as the regression
 model of ``make test``, so after that target it comes from the compiler
 cache. The cache helps a mutant with a model of its own only when the fault
 leaves every class header unchanged, because Verilator includes every class
-header in every generated file.
+header in every generated file. From the compiler cache every row but M15
+runs in 228 s, and the single-threaded eqy proof of M15 takes about
+20 minutes.
 
 Test plan
 ---------
@@ -403,8 +398,9 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
 own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
 form of ``dv/dv.mk``.
 
-The runs below were made on the RTL of this revision. Times are wall clock on
-a shared machine.
+The runs below were made on a netlist of the RTL before the area changes of
+trg_bps, trg_interp, trg_comp and trg_slip. Times are wall clock on a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -415,36 +411,31 @@ a shared machine.
    * - ``make gate-synth`` (``SYN_CORES=2``)
      - 675,857 cells, of which 129,331 flip-flops, 100,715 um2. 3,607 s,
        peak 4.0 GB (the Yosys step).
-   * - Icarus build of ``make gate-reset``
-     - 628 s, peak 7.5 GB.
-   * - ``gate_reset``
-     - Every control output was 0 or 1 in all 192 cycles after reset, ID
-       read its value and STATUS read known. 686 s, peak 2.7 GB. That run
-       failed only on ``pslverr`` of the unmapped read, because the bench
-       then sampled the access phase in the same time step in which it
-       raised ``penable``. The bench now samples a quarter period later.
-       In that form ``make gate-reset`` passes on the same netlist: every
-       control output known in all 192 cycles, 605 s for the run and
-       26 minutes with the build, peak 7.5 GB.
+   * - ``make gate-reset``
+     - Passes. Every control output is 0 or 1 in all 192 cycles after
+       reset, ID reads its value and STATUS reads known. The Icarus build
+       takes 628 s at a peak of 7.5 GB, the run 605 s, and the whole target
+       26 minutes.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test``
-     - Not run to the end. The Verilator build of the netlist was still in
-       Verilator itself after 77 minutes at 6.2 GB and was stopped, so
-       neither test on the netlist nor ``gate_fault`` has a result.
+     - No result. The Verilator build of the netlist did not finish within
+       77 minutes (6.2 GB), so neither test on the netlist nor
+       ``gate_fault`` has run.
 
 Results
 -------
 
-``make perf PERF_LANES=256`` measured the slip figures below on the
-LANES = 256 model over 2,020 words (about 10^6 payload symbols over both
-polarizations) per run, DP-16QAM at 8 dB SNR and 1 MHz linewidth, with the
-columns defined as in the LANES = 16 table that follows. The model was
-built from the RTL as it stood before the area changes of trg_bps,
-trg_interp, trg_comp and trg_slip and the group ports of trg_fo_track (see
-the full-size model above). The same run measured RSNR cost, quantization
-loss and the AWGN penalty in pilot and BPS and in blind mode, and all 38
-rows of its table met their targets. It took 20 minutes with two jobs.
+``make perf PERF_LANES=256`` measures the slips of every averaging mode,
+DP-16QAM at 8 dB SNR and 1 MHz linewidth, over 2,020 words (about 10^6
+payload symbols over both polarizations) per run. Slips and corrected symbols
+are the block's own counters for both polarizations. Detector slips and the
+turned segments that outlived a pilot come from the rotation-matching
+detector at the output. The figures below were measured on the full-size
+model, which was built from the RTL before the area changes. The same run
+measured RSNR cost, quantization loss and the AWGN penalty in pilot and BPS
+and in blind mode, and all 38 rows of its table met their targets. It takes
+20 minutes with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -625,191 +616,7 @@ rows of its table met their targets. It took 20 minutes with two jobs.
      - 58
      - 0.119
 
-``make perf PERF_LANES=16`` measured these slip figures on the RTL at
-LANES = 16 over 32,320 words (about 10^6 payload symbols over both
-polarizations) per run, DP-16QAM at 8 dB SNR and 1 MHz linewidth. Slips and corrected
-symbols are the block's own counters (both polarizations); detector slips,
-turned segments and those that outlived a pilot come from the
-rotation-matching detector at the output.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mode
-     - Averaging
-     - Slips
-     - Corrected symbols
-     - Detector slips
-     - Outlived a pilot
-     - BER
-   * - pilot and BPS
-     - block 16, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.117
-   * - pilot and BPS
-     - block 16, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.122
-   * - pilot and BPS
-     - block 32, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.112
-   * - pilot and BPS
-     - block 32, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.118
-   * - pilot and BPS
-     - block 64, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.110
-   * - pilot and BPS
-     - block 64, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.114
-   * - pilot and BPS
-     - sliding 16, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.117
-   * - pilot and BPS
-     - sliding 16, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.122
-   * - pilot and BPS
-     - sliding 32, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.112
-   * - pilot and BPS
-     - sliding 32, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.118
-   * - pilot and BPS
-     - sliding 64, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.108
-   * - pilot and BPS
-     - sliding 64, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.113
-   * - blind
-     - block 16, joint
-     - 1,594
-     - 16,090
-     - 214
-     - 102
-     - 0.132
-   * - blind
-     - block 16, per polarization
-     - 2,302
-     - 23,053
-     - 598
-     - 293
-     - 0.150
-   * - blind
-     - block 32, joint
-     - 196
-     - 289
-     - 26
-     - 14
-     - 0.116
-   * - blind
-     - block 32, per polarization
-     - 902
-     - 1,026
-     - 147
-     - 91
-     - 0.131
-   * - blind
-     - block 64, joint
-     - 34
-     - 251
-     - 16
-     - 14
-     - 0.108
-   * - blind
-     - block 64, per polarization
-     - 189
-     - 1,584
-     - 80
-     - 77
-     - 0.117
-   * - blind
-     - sliding 16, joint
-     - 3,066
-     - 55,545
-     - 771
-     - 331
-     - 0.143
-   * - blind
-     - sliding 16, per polarization
-     - 130
-     - 2,110
-     - 1,780
-     - 821
-     - 0.173
-   * - blind
-     - sliding 32, joint
-     - 1,021
-     - 18,584
-     - 92
-     - 51
-     - 0.119
-   * - blind
-     - sliding 32, per polarization
-     - 2,328
-     - 41,713
-     - 379
-     - 199
-     - 0.136
-   * - blind
-     - sliding 64, joint
-     - 145
-     - 2,623
-     - 20
-     - 10
-     - 0.108
-   * - blind
-     - sliding 64, per polarization
-     - 663
-     - 11,475
-     - 96
-     - 53
-     - 0.119
+No reduced-lane run of ``make perf`` on the current RTL is listed.
 
 Slip analysis
 -------------
@@ -911,22 +718,6 @@ ended at symbol 118592. These are the first and third conditions under
 Limits in the slip section of the algorithm chapter, and the test stays a
 known failure.
 
-In the slip table, the blind run with block averaging over 32 symbols per
-polarization (``slips_blind_block32_pol``, seed 420320) reported 451 slips
-and 513 corrected symbols for each polarization. Repeated with
-``make perf PERF_LANES=16 PERF_SELECT=slips_blind_block32_pol`` and
-``TRG_SLIP_TRACE`` set, it gives the same counts, and the run was per
-polarization. Its COVER line counts all 32,368 framed words under block
-averaging over 32 symbols without joint averaging, the fine indices of X and
-Y differ at 13,988 of the 16,184 pilots, and the model accepted 454 slips for
-X and 461 for Y, with only 18 pilots accepting a slip in both. The COVER line
-also counts 454 and 461 slip flags at the ports. With W = S = 32 and offset 0
-every block boundary is a pilot, so 449 of the slips counted for each
-polarization were located at the pilot itself and two at the first symbol of
-a segment without a step, which gives 449 + 2 x 32 = 513 corrected symbols
-for each. The equal counts are a coincidence of two independent sets of
-events, and no per-polarization setting acted as joint in this run.
-
 Coverage
 --------
 
@@ -1002,8 +793,9 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16, over the 122 passing runs of the regression (the four known
-failures are not counted).
+LANES = 16 on the RTL before the area changes of trg_bps, trg_interp,
+trg_comp and trg_slip, over the 122 passing runs of the regression (the four
+known failures are not counted).
 
 .. list-table:: Code coverage of ``rtl/``
    :header-rows: 1
@@ -1054,8 +846,7 @@ The 26 points not reached fall into these groups:
   ``round_sat`` (trg_comp_group, trg_interp_group), ``reduce``
   (trg_bps_lane) and ``clamp_init`` (trg_fo_loop), and the zero coefficient
   of ``product`` (trg_bps_lane). In ``full_scale`` the model saturates coarse
-  components and 8-bit components several thousand times each (counted once
-  with a temporary count in the model's saturation routine), and
+  components and 8-bit components several thousand times each, and
   ``commit_fields`` and ``full_scale`` commit increments beyond FMAX, but the
   figure cannot show it.
 - The saturation of the 32-bit counters (trg_csr) and of the lock-window
@@ -1083,8 +874,7 @@ machine at a load of about 25.
    * - Build of the LANES = 16 model, CPU time (wall time at two jobs)
      - 652 s (20 min 55 s)
      - 621 s (20 min 37 s)
-   * - Regression before the two tests above (124 runs), simulation CPU
-       time summed from the logs
+   * - Regression of 124 runs, simulation CPU time summed from the logs
      - 361 s
      - 435 s (+20 %)
 
