@@ -76,10 +76,10 @@ because a full-size unit does not fit the layout machine.
 
 ## Measured results
 
-The simulation figures at LANES = 256 were measured on a model built from the
-RTL before the area changes of trg_bps, trg_interp, trg_comp and trg_slip.
-Those changes are bit-exact with the C model at LANES = 16 and 4 (see known
-issues).
+The simulation figures at LANES = 256, the code coverage and the gate-level
+figures were measured on the RTL before the area changes of trg_bps,
+trg_interp, trg_comp and trg_slip. Those changes are bit-exact with the C
+model at LANES = 16 and 4 (see known issues).
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
