@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice before design work by reviewers who had no part
-in it. The first round worked concrete cases through the plan in ordinary
-operation, at limits and errors, and against the budgets. The second round
-read the revised plan against the requirements. Each finding below names the
-test or run that covers it. Tests are top-level tests run by ``make test``
-on the LANES = 16 model unless stated; the labels without a ``16`` in their
-name are written for LANES = 256 and hold at either size.
+The architecture was reviewed in two rounds before the RTL was written. The
+first round worked concrete cases through it in ordinary operation, at limits
+and errors, and against the budgets. The second round read the revised
+architecture against the requirements. Each finding below names the test or
+run that checks its fix, or says that none does. Tests are top-level labels of
+``make test``. Labels in the ``DV_SIZED_256_*`` lists run only on the
+LANES = 256 model, and every other label runs on the LANES = 16 model in CI.
 
 First round
 -----------
@@ -37,10 +37,10 @@ First round
      - critical
      - About 200 cells per lane-phase, 16-lane group modules, hierarchical
        synthesis, layout unit by unit.
-     - ``make synth`` per unit at LANES = 256 (physical design chapter),
-       with each group module mapped once. The budget is not met (known
-       issue): plain Yosys mappings at the LANES = 256 parameters give 391
-       cells per lane-phase for the trg_bps lane and 274 for its window
+     - No test. ``make synth`` per unit at LANES = 256 (physical design
+       chapter) maps each group module once. The budget is not met (known
+       issue), because plain Yosys mappings at the LANES = 256 parameters
+       give 391 cells per lane-phase for the trg_bps lane and 274 for its window
        module, and trg_bps has no ``make synth`` figure. trg_interp_group
        maps to about 11,000 cells per lane and trg_comp_group to about
        4,550 per lane and polarization, so BPS is not the only large unit.
@@ -54,8 +54,8 @@ First round
      - ``false_slips_qpsk7_blind``, ``false_slips_qpsk7_pb``,
        ``false_slips_16qam8_blind``, ``false_slips_16qam8_pb``,
        ``false_slips_block_two_pilots``, ``false_slips_block_qpsk7`` and
-       their LANES = 16 twins ``false_slips16_*`` (16 times the words), all
-       passing on the LANES = 16 model.
+       their twins ``false_slips16_*`` with 16 times the words, all passing
+       on the LANES = 16 model.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -89,15 +89,15 @@ First round
      - ``freq16_noise_s128`` at LANES = 16 (a noise-only stretch, then
        +200 MHz at S = 128: FREQ stays within range and lock returns), and
        ``freq_noise_s128`` with 6000 noise-only words on the LANES = 256
-       model, passing with the complete trg_bps.
+       model.
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
      - Unwrap and slope error leave the payload path; carry-save trees in
        BPS; 30 clocks.
-     - The latency checker of every test (30 clocks at LANES = 256 with the
-       complete trg_bps in ``make test DV_LANES=256`` and
-       ``make perf PERF_LANES=256``; 62 clocks at LANES = 16). Slack at the
+     - The latency checker of every test (30 clocks at LANES = 256 in
+       ``make test DV_LANES=256`` and ``make perf PERF_LANES=256``, and 62
+       clocks at LANES = 16). Slack at the
        slow corner before placement at LANES = 256 (``make synth``):
        trg_ingress +368 ps, trg_pilot_est +687 ps, trg_fo_track +797 ps,
        trg_comp +445 ps, trg_csr +825 ps, and trg_slip -192 ps on its
@@ -133,7 +133,8 @@ First round
      - minor
      - A word whose differences do not span exactly max(LANES, S) symbols
        gives zero slope error.
-     - ``freq_restart`` (commit and datapath reset), through the model
+     - ``freq16_restart`` at LANES = 16 and ``freq_restart`` on the
+       LANES = 256 model (commit and datapath reset), through the model
        comparison of every output word.
 
 Second round
@@ -166,8 +167,8 @@ Second round
      - When the confirming pilot is cut off by a gap, a restart or the
        floor, the pilot decides alone.
      - ``slip_gap_s128``, ``slip_gap_quarter`` and their twins
-       ``slip16_gap_s128``, ``slip16_gap_quarter``, all passing on the
-       LANES = 16 model.
+       ``slip16_gap_s128`` and ``slip16_gap_quarter``, all passing on
+       the LANES = 16 model.
    * - 3
      - The lock flag of a word cannot be the state after its own pilots and
        leave with the word within 32 clocks.
