@@ -127,10 +127,10 @@ The coarse symbols travel through trg_bps with the word, so trg_comp receives
 them at the fine-index stage and runs its multiply while trg_slip decides the
 quadrant.
 
-Changes to the plan
--------------------
+Design rules
+------------
 
-The following rules were settled while the specification was written.
+The following rules add to or refine the block outline above.
 
 .. list-table::
    :header-rows: 1
