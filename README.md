@@ -65,7 +65,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps at LANES = 4) |
-| `make gate` | The top synthesized at LANES = 4: one top-level test on the netlist in Verilator, reset from X in Icarus (not in CI) |
+| `make gate` | The top synthesized at LANES = 4: top-level tests on the netlist in Verilator (`make gate-test`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about two hours and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
@@ -124,8 +124,9 @@ Every test label in `dv/known_failures.txt` is named below.
   (`make synth SYN_UNITS=trg_slip`), because the cross-group carry of the
   step peak is a chain over the 16 groups. The carry needs a shorter form or
   a register stage of its own.
-- trg_interp and trg_bps have no `make synth` figure at LANES = 256, because
-  neither has been run at that size on the current RTL.
+- trg_interp and trg_bps have no `make synth` figure at LANES = 256.
+  trg_bps is above 3 million cells at that size, beyond what the flow times
+  in memory, and trg_interp has not been run on the current RTL.
 - trg_bps misses its area budget of about 200 cells per lane-phase (ceiling
   400), because at the widths of the bit-true model the lane alone maps to
   391 cells per lane-phase and the window module to 274. With
