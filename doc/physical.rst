@@ -71,7 +71,7 @@ static timing analysis of the synthesized netlist at the slow corner, before
 placement. The units run at LANES = 256 (``SYN_LANES``), so that logic that
 spans the whole word is timed at its full depth. ``trg_bps`` runs at
 ``SYN_BPS_LANES``, which is 16 by default because the full-size unit is too
-large to be timed in memory (see trg_bps below). ``trg_csr`` has no lane
+large to be timed in memory (see Not run below). ``trg_csr`` has no lane
 count. One unit is run with, for example,
 ``make synth SYN_UNITS=trg_pilot_est``. A reduced lane count times the same
 register-to-register stages as the full-size unit, but logic that spans the
