@@ -189,6 +189,72 @@ With polarization averaging on the error is::
 with D the sum of the differences of the joint estimate. With it off it is
 (D_X + D_Y) << (11 - log2(SPAN)).
 
+Estimator noise. In pilot-only mode the interpolated phase is the whole
+correction, so the noise of the estimates sets the SNR penalty of that mode.
+An estimate averages two pilot products per polarization, or four with
+polarization averaging. To first order, the phase error of the products at
+one pilot position has the variance v = N / (2 P V) in rad^2, where N is the
+noise power per symbol, P = 2592 is the pilot power, and V is 2 with
+polarization averaging on and 1 with it off. An estimate has the variance
+v / 2. The two estimates around a symbol share their middle pilot, so the
+interpolated phase (below) at distance t = n - nL from the left estimate has
+the variance::
+
+    v * ((1 - x)^2 + 1 + x^2) / 4,    x = t / S
+
+which averages 0.42 v over the payload positions. The table gives the
+variances at the SNR where AWGN theory reaches BER 1e-2, with the 1/12 per
+component of the 8-bit input rounding included in N, and the SNR penalty
+that a Gaussian phase error of the interpolated variance causes at S = 32
+with phase noise off. ``make pilot-noise`` computes them. The measured
+penalties are in the verification chapter.
+
+.. list-table:: Estimator noise at BER 1e-2, S = 32
+   :header-rows: 1
+
+   * - Format
+     - SNR
+     - Polarization averaging
+     - Estimate variance
+     - Interpolated variance
+     - Penalty
+   * - QPSK
+     - 7.33 dB
+     - on
+     - 2.31e-2
+     - 1.93e-2
+     - 0.536 dB
+   * - QPSK
+     - 7.33 dB
+     - off
+     - 4.62e-2
+     - 3.86e-2
+     - 1.049 dB
+   * - 16QAM
+     - 13.90 dB
+     - on
+     - 5.04e-3
+     - 4.21e-3
+     - 0.468 dB
+   * - 16QAM
+     - 13.90 dB
+     - off
+     - 1.01e-2
+     - 8.42e-3
+     - 0.910 dB
+   * - 64QAM
+     - 19.74 dB
+     - on
+     - 1.39e-3
+     - 1.16e-3
+     - 0.492 dB
+   * - 64QAM
+     - 19.74 dB
+     - off
+     - 2.77e-3
+     - 2.32e-3
+     - 0.933 dB
+
 Frequency loop
 --------------
 

@@ -59,6 +59,10 @@ Running
    * - ``make qloss``
      - The same losses from the C models alone, bit-true against double
        precision, for each candidate set of BPS widths.
+   * - ``make pilot-noise``
+     - The AWGN penalty of pilot-only mode from the C models alone, bit-true
+       and double precision on one channel, with the derotation phase error
+       and the estimator noise of the algorithm chapter.
    * - ``make formal``
      - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
@@ -434,8 +438,9 @@ turned segments that outlived a pilot come from the rotation-matching
 detector at the output. The figures below were measured on the full-size
 model, which was built from the RTL before the area changes. The same run
 measured RSNR cost, quantization loss and the AWGN penalty in pilot and BPS
-and in blind mode, and all 38 rows of its table met their targets. It takes
-20 minutes with two jobs.
+and in blind mode, and all 38 rows of its table met their targets. That run
+did not include the pilot-only RSNR row (below). It takes 20 minutes with two
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -616,7 +621,111 @@ and in blind mode, and all 38 rows of its table met their targets. It takes
      - 58
      - 0.119
 
-No reduced-lane run of ``make perf`` on the current RTL is listed.
+Pilot-only mode
+~~~~~~~~~~~~~~~
+
+Pilot-only mode misses the AWGN penalty limit in every format.
+``make pilot-noise`` measures the cause with the C models alone at
+LANES = 256. The bit-true and the double-precision model run on one channel
+stream per row (seed 1, phase noise off, carrier turned by 0.5 rad, S = 32),
+with 4,000 words per SNR point, about 10^6 payload symbols per polarization,
+and points 0.25 dB apart. The penalty is the SNR at BER 1e-2, interpolated in
+log10(BER), less that of AWGN theory. The program also reads back the phase
+that the coarse derotation applied to every payload symbol and compares it
+with the carrier. The predicted penalty is that of the estimator noise in the
+algorithm chapter. The target takes about 5 minutes with three jobs.
+
+.. list-table:: Pilot-only AWGN penalty at BER 1e-2, C models, LANES = 256
+   :header-rows: 1
+
+   * - Format
+     - Polarization averaging
+     - Double precision
+     - Bit-true
+     - Difference
+     - Predicted
+     - Interpolated phase variance, double precision
+   * - QPSK
+     - on
+     - 0.544 dB
+     - 0.549 dB
+     - 0.005 dB
+     - 0.536 dB
+     - 1.99e-2 rad^2
+   * - QPSK
+     - off
+     - 1.114 dB
+     - 1.122 dB
+     - 0.008 dB
+     - 1.049 dB
+     - 4.04e-2 rad^2
+   * - 16QAM
+     - on
+     - 0.471 dB
+     - 0.507 dB
+     - 0.036 dB
+     - 0.468 dB
+     - 4.26e-3 rad^2
+   * - 16QAM
+     - off
+     - 0.910 dB
+     - 0.951 dB
+     - 0.041 dB
+     - 0.910 dB
+     - 8.52e-3 rad^2
+   * - 64QAM
+     - on
+     - 0.503 dB
+     - 0.616 dB
+     - 0.113 dB
+     - 0.492 dB
+     - 1.17e-3 rad^2
+   * - 64QAM
+     - off
+     - 0.943 dB
+     - 1.071 dB
+     - 0.128 dB
+     - 0.933 dB
+     - 2.33e-3 rad^2
+
+The double-precision model has the whole penalty, so it comes from the
+algorithm and not from the fixed-point arithmetic. For 16QAM and 64QAM its
+phase error variance lies within 1.5 % of the first-order value and its
+penalty within 0.011 dB of the prediction. For QPSK the variance is 3 to 5 %
+above the first-order value, because the expansion understates the angle
+noise at a pilot SNR near 7 dB. The same computation fed with the measured
+variance gives 0.550 dB with averaging and 1.094 dB without.
+
+The bit-true model adds 0.005 to 0.041 dB for QPSK and 16QAM and 0.113 to
+0.128 dB for 64QAM, within the quantization-loss target of 0.15 dB in every
+row. Its phase error variance is within 2 % of that of the double model, so
+the pilot products, the CORDIC and the interpolation fraction cost about
+0.01 dB at most. The larger 64QAM difference is the loss of the rest of the
+path, which the quantization-loss table of the algorithm chapter also shows
+for 64QAM with an unquantized search (0.084 to 0.093 dB). Note that the
+double model's output is floored onto the integer grid for the demapper,
+which keeps its decisions exact, while the block rounds to 8 bits.
+
+The RSNR cost of pilot-only mode (``rsnr_pilot_100k``) is checked against the
+RSNR target of 0.3 dB, because the requirements set it for DP-16QAM at
+100 kHz, S = 32 and 0 ps/nm without naming a mode.
+``make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k`` measured it on the
+LANES = 16 model of the current RTL over 10^6 payload symbols per point.
+
+.. list-table:: Pilot-only RSNR at LANES = 16
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm
+     - at most 0.3 dB
+     - 0.518 dB (sigma 0.015 dB), RSNR 14.421 dB, miss
+   * - Quantization loss against the double model, same run
+     - within 0.15 dB
+     - 0.033 dB (sigma 0.002 dB), pass
+
+The row has not run at LANES = 256.
 
 Slip analysis
 -------------
