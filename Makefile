@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 .PHONY: all lint elab test mutants sim tables clean
 
-# one test on one model, for mutants: TEST, SEED, SIM_LANES, SIM_ARGS
+# one test on one model: TEST, SEED, SIM_LANES, SIM_ARGS
 SIM_LANES ?= 16
 SIM_ARGS ?= +WORDS=512
 SIM_SECONDS ?= 600

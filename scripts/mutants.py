@@ -360,16 +360,16 @@ def model_log(logs, model, lanes):
     if os.path.isfile(os.path.join(model, "build", f"l{lanes}", "Vtb")):
         return None
     path = os.path.join(logs, f"{os.path.basename(model)}-l{lanes}.build.log")
+    # the make output repeats the end of the build log, which is left out
+    text = []
+    for name in (os.path.join(model, "build", f"l{lanes}", "build.log"),
+                 os.path.join(model, f"l{lanes}.out")):
+        if os.path.isfile(name):
+            with open(name, errors="replace") as f:
+                seen = set(text)
+                text += [line for line in f.read().splitlines() if line not in seen]
     with open(path, "w") as out:
-        found = False
-        for name in (os.path.join(model, "build", f"l{lanes}", "build.log"),
-                     os.path.join(model, f"l{lanes}.out")):
-            if os.path.isfile(name):
-                found = True
-                with open(name, errors="replace") as f:
-                    out.write(f.read())
-        if not found:
-            out.write(f"no model and no build log in {model}\n")
+        out.write("\n".join(text or [f"no model and no build log in {model}"]) + "\n")
     return path
 
 
