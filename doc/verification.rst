@@ -150,21 +150,26 @@ line it used. A row leaves the table only when its text is gone, and new
 rows take numbers above the highest. M42, M45 and M46 are absent because
 their lines no longer exist in trg_bps.
 
-``make mutants`` runs in three steps:
+``make mutants`` builds and runs its models as targets of one make under one
+job server (``MUTANT_JOBS`` wide) in three steps:
 
-1. Every test named by a row runs on an unmutated copy. A test that fails
-   there kills nothing, and its row is reported as a survivor.
-2. Rows of one lane count whose line is a statement, an ``if`` condition or
-   a continuous assignment share one model. Its copy holds each such fault
-   behind a compare of the package variable ``trg_mutant_pkg::active`` with
-   the row number, set by the plusarg ``+MUTANT=n``, and must pass every
-   test with ``+MUTANT=0``. A line that the copy does not lint with goes
-   back to a model of its own.
-3. Each row then runs its test, on the shared model with its own number or
-   on a model of its own (a parameter override, a structure field or one
-   line of a longer expression cannot be selected at run time). Rows with
-   the status ``equivalent`` are proved instead by eqy against the
-   unmutated tree.
+1. Rows of one lane count whose fault can be selected at run time share one
+   model. Its copy holds each such fault behind a compare of the package
+   variable ``trg_mutant_pkg::active`` with the row number, set by the
+   plusarg ``+MUTANT=n``. A statement, an ``if`` condition, a continuous
+   assignment and a field of an assignment pattern can be selected. Where
+   the faulty line is one line of a longer statement (M24, M33), the whole
+   statement is selected and written on its first line. A line that the
+   copy does not lint with, a parameter override (M20) and the only row of
+   its lane count (M17) are built as models of their own.
+2. Every test named by a row runs on an unmutated copy and on each shared
+   copy with ``+MUTANT=0``. A test that fails on the unmutated copy kills
+   nothing, and its rows are reported as survivors. A row whose shared copy
+   fails its test while the unmutated copy passes it runs again afterwards
+   on a model of its own.
+3. Each row runs its test, on the shared model with its own number or on
+   its own model. Rows with the status ``equivalent`` are proved instead by
+   eqy against the unmutated tree.
 
 A mutant counts as killed only when its test reports a failure, which
 includes the cycle watchdog of the testbench and every assertion. A build
@@ -194,15 +199,40 @@ waived, and the run fails when more are.
        requests outside that range. The same configuration also passes at
        LANES = 256, run outside ``make mutants``.
 
-Every build and run of the step is a target of one make under one job
-server (``MUTANT_JOBS`` wide), largest models first. The unmutated
+The eqy proofs start first. The proof of M15 is split by eqy into about 200
+partitions, which take their turns from the same job server as the model
+builds. A model of its own is built after the unmutated model of its lane
+count and takes from the compiler cache every object that the fault leaves
+unchanged. Verilator includes every class header in every generated file,
+so a fault that changes a class header, such as the delay depth of M20,
+recompiles the whole model. The unmutated
 LANES = 16 model is built from the same sources and flags as the regression
-model of ``make test``, so after that target it comes from the compiler
-cache. The cache helps a mutant with a model of its own only when the fault
-leaves every class header unchanged, because Verilator includes every class
-header in every generated file. From the compiler cache every row but M15
-runs in 228 s, and the single-threaded eqy proof of M15 takes about
-20 minutes.
+model of ``make test``, so after that target it comes from the cache.
+
+A model that does not build fails each of its rows as a build error. Its
+build log is kept in ``build/mutants/logs`` when the work copies are removed
+at the end of the step, and its last lines are printed under the verdict.
+The test log of a row that crashes or times out is kept there as well.
+
+``make mutants`` with ``MUTANT_JOBS=4 DV_BUILD_JOBS=2``, started from an
+empty build folder and compiler cache on the current RTL, gave the figures
+below on 8 cores shared with other jobs (load average about 20). The 40
+rows with a test were killed, M15 was proved equivalent, and M09 and M11
+were waived. The 2-core figure is the CPU time divided by two. No single job
+sets a longer floor, because the longest eqy partition took 442 s.
+
+.. list-table:: Cost of ``make mutants``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Wall time, 8 shared cores
+     - 2,241 s
+   * - CPU time, user and system
+     - 3,850 s
+   * - Estimated wall time, 2 cores (``MUTANT_JOBS=2``)
+     - about 32 minutes
 
 Test plan
 ---------
