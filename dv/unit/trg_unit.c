@@ -15,12 +15,15 @@ enum unit_test {
     TEST_SHORT,
     TEST_SWEEP,
     TEST_FLOOR,
-    TEST_GAPS
+    TEST_GAPS,
+    TEST_GROUPS,
+    TEST_SLOTS
 };
 
 #define MAX_DELAY 128
 #define COMBOS 144
 #define SHOW_MAX 20
+#define GROUP_LANES 16
 
 struct unit_cfg {
     int fmt, est, spacing, offset, pol_avg, phases16, sliding, window, joint, floor;
@@ -77,6 +80,8 @@ struct unit {
     int64_t pilots_checked;
     int64_t slips;
     int64_t corrections;
+    int64_t late_slips;
+    int64_t zero_decided;
     int64_t mismatches;
     int combo_seen[COMBOS];
 };
@@ -176,6 +181,8 @@ static void choose_cfg(struct unit *u, struct unit_cfg *cfg)
     if (below(u, 16) == 0 && cfg->window == 2)
         cfg->window = 3;
     cfg->spacing = below(u, 4);
+    if (u->test == TEST_SLOTS && below(u, 5) < 3)
+        cfg->spacing = 0;
     cfg->offset = below(u, 128);
     if (below(u, 4) == 0)
         cfg->offset = below(u, 2) ? 0 : spacing_of(cfg) - 1;
@@ -206,7 +213,8 @@ static int superframe_words(struct unit *u, const struct unit_cfg *cfg)
 static void plan_next(struct unit *u)
 {
     struct plan *n = &u->next;
-    int gap = u->test == TEST_SHORT ? 40 : u->test == TEST_GAPS ? 35 : u->gap_percent;
+    int gap = u->test == TEST_SHORT ? 40 : u->test == TEST_GAPS ? 35 :
+              u->test == TEST_GROUPS ? 30 : u->gap_percent;
 
     memset(n, 0, sizeof(*n));
     n->cfg = u->cfg;
@@ -290,6 +298,12 @@ static void bps_symbols(struct unit *u, const uint32_t *pilot_codes, const int *
         for (int i = 0; i < u->lanes; i++) {
             double si, sq;
             int ci, cq;
+            /* each 16-lane group flat or at its own phase, so that sums taken
+             * across a group or word edge move the decision */
+            if (u->test == TEST_GROUPS && i % GROUP_LANES == 0) {
+                pattern = below(u, 100) < 35 ? 75 : 0;
+                u->theta[p] = (below(u, 1024) - 512) * (TRG_PI / 4.0) / 512.0;
+            }
             u->theta[p] += u->walk * gaussian(u);
             if (pilot_lane[i] >= 0) {
                 uint32_t code = pilot_codes[p * u->nslot + pilot_lane[i]];
@@ -306,7 +320,8 @@ static void bps_symbols(struct unit *u, const uint32_t *pilot_codes, const int *
             }
             if (pattern < 70 || pilot_lane[i] >= 0) {
                 double c = cos(u->theta[p]), s = sin(u->theta[p]);
-                double noise = u->test == TEST_PILOTS ? 0 : u->noise;
+                double noise = u->test == TEST_PILOTS ? 0 :
+                               u->test == TEST_GROUPS ? u->noise / 4 : u->noise;
                 ci = clip10(si * c - sq * s + noise * gaussian(u));
                 cq = clip10(si * s + sq * c + noise * gaussian(u));
                 if (u->test == TEST_PILOTS && pilot_lane[i] < 0)
@@ -340,6 +355,26 @@ static int fine_grid(const struct unit_cfg *cfg, int angle)
     return 16 + (b - phases / 2) * step;
 }
 
+/* one slip in the segment of each pilot slot of the word with even odds, on
+ * the segment's first lane, on the pilot itself or anywhere between, and
+ * sometimes one after the last pilot */
+static void slot_slips(struct unit *u, const int *pilot_lane, char *slip_at)
+{
+    int first = 0;
+
+    for (int i = 0; i < u->lanes; i++) {
+        if (pilot_lane[i] < 0)
+            continue;
+        if (below(u, 2)) {
+            int roll = below(u, 4);
+            slip_at[roll == 0 ? first : roll == 1 ? i : first + below(u, i - first + 1)] = 1;
+        }
+        first = i + 1;
+    }
+    if (first < u->lanes && below(u, 100) < 30)
+        slip_at[first + below(u, u->lanes - first)] = 1;
+}
+
 /* fine indices and pilot quadrants of one word for the slip unit. Each
  * polarization follows a phase walk in pi/64 steps; a slip is a jump of the
  * fine angle together with a change of the quarter turn that the pilots
@@ -353,20 +388,26 @@ static void slip_inputs(struct unit *u, const uint32_t *pilot_codes, const int *
 
     for (int p = 0; p < 2; p++) {
         int slip_lane = -1;
+        char slip_at[TRG_MAX_LANES];
+        memset(slip_at, 0, sizeof(slip_at));
         if (sweep_word) {
             slip_lane = u->sweep_lane % u->lanes;
             if (p == 1)
                 u->sweep_lane++;
             if (below(u, 2))
                 u->force_gap = 1;
+        } else if (u->test == TEST_SLOTS) {
+            slot_slips(u, pilot_lane, slip_at);
         } else if (below(u, 100) < (u->test == TEST_RANDOM || u->test == TEST_GAPS ? 12 : 6)) {
             slip_lane = below(u, u->lanes);
             if (below(u, 4) == 0)
                 slip_lane = below(u, 2) ? 0 : u->lanes - 1;
         }
+        if (slip_lane >= 0)
+            slip_at[slip_lane] = 1;
         for (int i = 0; i < u->lanes; i++) {
             int jump = 0;
-            if (i == slip_lane) {
+            if (slip_at[i]) {
                 int turn = below(u, 2) ? 1 : -1;
                 if (below(u, 6) == 0)
                     turn = 2;
@@ -387,7 +428,7 @@ static void slip_inputs(struct unit *u, const uint32_t *pilot_codes, const int *
                 int slot = pilot_lane[i];
                 uint32_t code = pilot_codes[p * u->nslot + slot];
                 int reported = quadrant_of_code[code] + u->quarter[p];
-                if (below(u, 100) < 4)
+                if (below(u, 100) < (u->test == TEST_SLOTS ? 1 : 4))
                     reported = below(u, 4);
                 pack(pquad, (p * u->nslot + slot) * 2, 2, (uint32_t)reported & 3);
 
@@ -397,6 +438,8 @@ static void slip_inputs(struct unit *u, const uint32_t *pilot_codes, const int *
                           roll < 36 ? 4095 : floor_value + below(u, 400);
                 if (u->test == TEST_FLOOR)
                     mag = roll < 45 ? floor_value : roll < 90 ? floor_value - 1 : floor_value + 1;
+                if (u->test == TEST_SLOTS)
+                    mag = roll < 5 ? floor_value - 1 : floor_value + below(u, 400);
                 if (mag < 0)
                     mag = 0;
                 if (mag > 4095)
@@ -423,9 +466,14 @@ void *trg_unit_new(int kind, int lanes, int delay, int seed, const char *test)
     u->rng = 0x9e3779b97f4a7c15ull ^ (uint64_t)(seed * 2654435761u + 1);
     for (int k = 0; k < 8; k++)
         next_random(u);
-    u->test = !strcmp(test, "ties") ? TEST_TIES : !strcmp(test, "pilots") ? TEST_PILOTS :
+    u->test = !strcmp(test, "random") ? TEST_RANDOM : !strcmp(test, "ties") ? TEST_TIES : !strcmp(test, "pilots") ? TEST_PILOTS :
               !strcmp(test, "short") ? TEST_SHORT : !strcmp(test, "sweep") ? TEST_SWEEP :
-              !strcmp(test, "floor") ? TEST_FLOOR : !strcmp(test, "gaps") ? TEST_GAPS : TEST_RANDOM;
+              !strcmp(test, "floor") ? TEST_FLOOR : !strcmp(test, "gaps") ? TEST_GAPS :
+              !strcmp(test, "groups") ? TEST_GROUPS : !strcmp(test, "slots") ? TEST_SLOTS : -1;
+    if (u->test < 0) {
+        fprintf(stderr, "trg_unit: unknown test %s\n", test);
+        abort();
+    }
     for (int k = 0; k < COMBOS; k++)
         u->combo_order[k] = k;
     for (int k = COMBOS - 1; k > 0; k--) {
@@ -646,6 +694,7 @@ static int check_bps(struct unit *u, int64_t index, const svBitVecVal *idx, cons
 
     const struct trg_word *word = trg_word_at(core, index);
     int active = word->framed && word->cfg.est_mode != 0;
+    int lowest = 16 - word->cfg.phases / 2 * word->cfg.step;
     int slot = 0;
     for (int i = 0; i < u->lanes; i++) {
         const struct trg_sym *s = trg_sym_at(core, index * u->lanes + i);
@@ -654,6 +703,9 @@ static int check_bps(struct unit *u, int64_t index, const svBitVecVal *idx, cons
             if (got != s->fine[p])
                 mismatch(u, "fine index", index, p, i, s->fine[p], got);
             u->turned += s->fine[p] != 16;
+            /* a flat symbol ties every phase, so any other index came from its neighbours */
+            if (active && !s->pilot && s->ci[p] == 0 && s->cq[p] == 0 && s->fine[p] != lowest)
+                u->zero_decided++;
         }
         u->lanes_checked++;
         if (s->pilot && slot < u->nslot) {
@@ -699,6 +751,7 @@ static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, in
         return 0;
 
     const struct trg_word *word = trg_word_at(core, index);
+    int slot = 0;
     for (int i = 0; i < u->lanes; i++) {
         const struct trg_sym *s = trg_sym_at(core, index * u->lanes + i);
         for (int p = 0; p < 2; p++) {
@@ -706,9 +759,13 @@ static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, in
             if (got != s->quad[p])
                 mismatch(u, "quadrant", index, p, i, s->quad[p], got);
             u->turned += s->quad[p] != 0;
+            if (s->pilot && slot > 0)
+                u->late_slips += s->accepted[p];
         }
-        if (s->pilot)
+        if (s->pilot) {
             u->pilots_checked++;
+            slot++;
+        }
         u->lanes_checked++;
     }
     for (int p = 0; p < 2; p++) {
@@ -800,10 +857,13 @@ int trg_unit_finish(void *handle, int need_combos)
                (long long)u->pilots_checked, combos, COMBOS, (long long)u->mismatches);
     else
         printf("RESULT seed %d: %lld words, %lld lanes (%lld quadrants other than 0), %lld pilots, "
-               "%lld slips, %lld corrected symbols, %lld mismatches\n",
+               "%lld slips (%lld at slot 1 or later), %lld corrected symbols, %lld mismatches\n",
                u->seed, (long long)u->words, (long long)u->lanes_checked, (long long)u->turned,
-               (long long)u->pilots_checked, (long long)u->slips, (long long)u->corrections,
-               (long long)u->mismatches);
+               (long long)u->pilots_checked, (long long)u->slips, (long long)u->late_slips,
+               (long long)u->corrections, (long long)u->mismatches);
+    if (u->kind == UNIT_BPS && u->test == TEST_GROUPS)
+        printf("RESULT seed %d: %lld flat symbols decided by their neighbours\n", u->seed,
+               (long long)u->zero_decided);
     if (need_combos && combos < COMBOS) {
         printf("MISMATCH seed %d: only %d of %d BPS field combinations reached\n", u->seed, combos,
                COMBOS);
@@ -812,6 +872,18 @@ int trg_unit_finish(void *handle, int need_combos)
     if (u->words == 0) {
         printf("MISMATCH seed %d: no word was checked\n", u->seed);
         return 1;
+    }
+    if (u->test == TEST_GROUPS && u->zero_decided == 0) {
+        printf("MISMATCH seed %d: no flat symbol was decided by its neighbours\n", u->seed);
+        return 1 + (int)u->mismatches;
+    }
+    if (u->test == TEST_SLOTS && u->slips == 0) {
+        printf("MISMATCH seed %d: no slip was accepted\n", u->seed);
+        return 1 + (int)u->mismatches;
+    }
+    if (u->test == TEST_SLOTS && u->lanes >= 64 && u->late_slips == 0) {
+        printf("MISMATCH seed %d: no slip at slot 1 or later\n", u->seed);
+        return 1 + (int)u->mismatches;
     }
     return (int)u->mismatches;
 }

@@ -15,6 +15,14 @@ UNIT_RUNS = \
 	bps:16:short:8:1500 \
 	bps:4:short:9:3000 \
 	bps:16:gaps:10:2000 \
+	bps:16:groups:11:2000 \
+	bps:4:groups:12:4000 \
+	bps:64:random:41:3000 \
+	bps:64:ties:42:400 \
+	bps:64:pilots:43:400 \
+	bps:64:short:44:800 \
+	bps:64:gaps:45:1000 \
+	bps:64:groups:46:1500 \
 	slip:16:random:21:6000 \
 	slip:4:random:22:12000 \
 	slip:16:sweep:23:4000 \
@@ -22,7 +30,15 @@ UNIT_RUNS = \
 	slip:16:floor:25:3000 \
 	slip:4:floor:26:6000 \
 	slip:16:gaps:27:3000 \
-	slip:16:short:28:2000
+	slip:16:short:28:2000 \
+	slip:16:slots:29:3000 \
+	slip:4:slots:30:6000 \
+	slip:64:random:51:6000 \
+	slip:64:sweep:52:4000 \
+	slip:64:floor:53:3000 \
+	slip:64:gaps:54:3000 \
+	slip:64:short:55:2000 \
+	slip:64:slots:56:4000
 
 .PHONY: test-unit unit-build
 
