@@ -1,15 +1,10 @@
 GATE_LANES ?= 4
 GATE_DIR ?= $(abspath $(BUILD))/gate
-# label, test, seed, plusargs; the first also runs with the planted fault
-GATE_TESTS ?= \
-	format_16qam:format:2:+FORMAT=1,+WORDS=64 \
-	bps_16qam_pb_16_slide16_pol:bps_mode:105:+FORMAT=1,+EST=1,+PHASES=16,+SLIDING=1,+WINDOW=16,+JOINT=0,+WORDS=256
 GATE_SECONDS ?= 1800
 GATE_FLOW = $(GATE_DIR)/flow
 GATE_RESULTS = $(GATE_FLOW)/results/asap7/trg_top_l$(GATE_LANES)/base
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
-GATE_TB = $(filter-out rtl/% dv/tb/trg_binds.sv,$(DV_TB))
 GATE_TIME = /usr/bin/time -f 'wall %e s, peak %M KB'
 GATE_RUN_TIME = /usr/bin/time -f "wall %e s, peak %M KB"
 
@@ -27,35 +22,63 @@ $(GATE_RESULTS)/1_2_yosys.v: $(SYN_SRC)
 	@cat $(GATE_DIR)/synth.time
 
 GATE_NETLIST = $(GATE_DIR)/trg_top_gate.v
-GATE_COMB_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v))
 
-# the flow's hierarchical netlist with its top renamed for the stand-in top
+# the flow's hierarchical netlist with its top renamed, so that both benches
+# instantiate trg_top_gate
 $(GATE_NETLIST): $(GATE_RESULTS)/1_2_yosys.v
 	sed 's/^module trg_top(/module trg_top_gate(/' $< > $@
 	@grep -q '^module trg_top_gate(' $@ || (echo "no trg_top in $<"; exit 1)
 
-# Verilator takes at most 40,000 tokens on a line, so long port lists are split
-$(GATE_DIR)/trg_top_gate_split.v: $(GATE_NETLIST)
-	awk 'length($$0) > 20000 { gsub(/, /, ",\n") } { print }' $< > $@
+# Each cell becomes the logic function of its Liberty entry and the netlist is
+# flattened, which simulates far faster than the platform's UDP models. The
+# flow marks kept modules, so the mark is cleared before flattening.
+GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_PLAIN = $(GATE_DIR)/trg_top_plain.v
 
-# combinational cell models without their UDP tables, which Verilator cannot
-# read, and the flip-flop of dv/gate in place of the sequential models
-$(GATE_DIR)/cells_verilator.v: $(GATE_COMB_MODELS)
-	awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' $^ > $@
+$(GATE_PLAIN): $(GATE_NETLIST)
+	@test -n "$(GATE_LIBERTY)" || (echo "no ASAP7 Liberty files under $(FLOW_HOME)"; exit 1)
+	$(GATE_TIME) -o $(GATE_DIR)/plain.time yosys -q -l $(GATE_DIR)/plain.log -p \
+		"$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+		read_verilog $<; hierarchy -check -top trg_top_gate; setattr -mod -unset keep_hierarchy; \
+		flatten -noscopeinfo; opt_clean; \
+		select -assert-none t:* t:\$$* %d; write_verilog -noattr $@" > /dev/null || \
+		(tail -20 $(GATE_DIR)/plain.log; exit 1)
+	@cat $(GATE_DIR)/plain.time
 
-# the testbench of make test, without the checkers bound into the RTL
-GATE_VERILATOR_CELLS = $(GATE_DIR)/cells_verilator.v dv/gate/DFFHQx4_ASAP7_75t_R.v
+# stimulus and expected words of one configuration, written by the C model
+GATE_SEED ?= 107
+GATE_VECTOR_ARGS ?= FORMAT=1 EST=2 PHASES=16 SLIDING=0 WINDOW=16 JOINT=1 POL_AVG=0 \
+	LOCK=0x00010123 STEP=150 GAPS=5 WORDS=96
+GATE_VECTORS = $(GATE_DIR)/vectors
 
-$(GATE_DIR)/sim/Vtb: $(BUILD)/c/libdvc.a $(GATE_TB) dv/gate/trg_top.sv $(GATE_DIR)/trg_top_gate_split.v \
-		$(GATE_VERILATOR_CELLS)
+$(GATE_DIR)/trg_gate_vectors: dv/gate/trg_gate_vectors.c $(call dv_objects,$(DV_MODEL_C) dv/model/trg_channel.c)
+	@mkdir -p $(@D)
+	$(DV_CC) $(DV_CFLAGS) $^ -o $@ -lm
+
+.PHONY: gate-vectors
+gate-vectors: $(GATE_DIR)/trg_gate_vectors
+	@mkdir -p $(GATE_VECTORS)
+	$< $(GATE_VECTORS) $(GATE_LANES) $(GATE_SEED) $(GATE_VECTOR_ARGS) | tee $(GATE_VECTORS)/vectors.log
+
+# the plain netlist in Verilator; registers start at random values
+GATE_BENCH_VERILATOR = verilator --binary --timing --verilate-jobs $(DV_BUILD_JOBS) --output-split 20000 \
+	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-initial unique --x-assign unique \
+	--top-module tb_gate_vectors -GLANES=$(GATE_LANES)
+
+$(GATE_DIR)/plain/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)
 	@mkdir -p $(@D)
 	@rm -f $@
-	$(GATE_TIME) -o $(@D)/build.time $(DV_VERILATOR) --top-module tb_top -GLANES=$(GATE_LANES) \
-		+define+TRG_GATE_LANES=$(GATE_LANES) --Mdir $(@D) -o Vtb dv/gate/trg_top.sv \
-		$(GATE_DIR)/trg_top_gate_split.v $(GATE_VERILATOR_CELLS) $(GATE_TB) $(abspath $<) > $(@D)/build.log 2>&1 || \
-		(tail -40 $(@D)/build.log; exit 1)
-	+$(GATE_TIME) -a -o $(@D)/build.time env $(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || \
-		(tail -40 $(@D)/build.log; exit 1)
+	$(GATE_TIME) -o $(@D)/build.time $(GATE_BENCH_VERILATOR) --Mdir $(@D) -o Vtb --build-jobs $(DV_BUILD_JOBS) \
+		-CFLAGS -O1 $^ > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@cat $(@D)/build.time
+
+# the same bench and vectors on the RTL top
+$(GATE_DIR)/rtl/Vtb: dv/gate/tb_gate_vectors.sv dv/gate/trg_top_gate_rtl.sv $(RTL_SRC)
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(GATE_TIME) -o $(@D)/build.time $(GATE_BENCH_VERILATOR) --Mdir $(@D) -o Vtb --build-jobs $(DV_BUILD_JOBS) \
+		+define+TRG_GATE_LANES=$(GATE_LANES) -f $(RTL_F) dv/gate/trg_top_gate_rtl.sv \
+		dv/gate/tb_gate_vectors.sv > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	@cat $(@D)/build.time
 
 $(GATE_DIR)/reset.vvp: dv/gate/tb_gate_reset.sv $(GATE_NETLIST)
@@ -66,11 +89,8 @@ $(GATE_DIR)/reset.vvp: dv/gate/tb_gate_reset.sv $(GATE_NETLIST)
 
 # The planted runs must fail: one output bit inverted, and no reset at all.
 # They are listed as expected failures, and the summary must show them so.
-gate_fields = $(subst :, ,$(subst $(comma), ,$(1)))
-gate_run = '$(1) $(GATE_RUN_TIME) $(GATE_DIR)/sim/Vtb +TEST=$(word 2,$(2)) +SEED=$(word 3,$(2)) \
-	$(wordlist 4,$(words $(2)),$(2)) $(3)'
-GATE_TEST_RUNS = $(foreach test,$(GATE_TESTS),$(call gate_run,$(firstword $(subst :, ,$(test))),$(call gate_fields,$(test)))) \
-	$(call gate_run,gate_fault,$(call gate_fields,$(firstword $(GATE_TESTS))),+GATE_FAULT)
+gate_vector_runs = '$(1) $(GATE_RUN_TIME) $(2) +verilator+rand+reset+2 +VECTORS=$(GATE_VECTORS)' \
+	'$(1)_fault $(GATE_RUN_TIME) $(2) +verilator+rand+reset+2 +VECTORS=$(GATE_VECTORS) +GATE_FAULT'
 GATE_RESET_RUNS = 'gate_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp' \
 	'gate_no_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp +NO_RESET'
 
@@ -82,10 +102,13 @@ define gate_verdict
 	@grep -q "^known $(3):" $(2)/summary || { echo "$(3) was not caught"; exit 1; }
 endef
 
-.PHONY: gate-test gate-reset
+.PHONY: gate-test gate-test-rtl gate-reset
 
-gate-test: $(GATE_DIR)/sim/Vtb
-	$(call gate_verdict,$(GATE_TEST_RUNS),$(GATE_DIR)/logs_test,gate_fault)
+gate-test: $(GATE_DIR)/plain/Vtb gate-vectors
+	$(call gate_verdict,$(call gate_vector_runs,gate_test,$<),$(GATE_DIR)/logs_test,gate_test_fault)
+
+gate-test-rtl: $(GATE_DIR)/rtl/Vtb gate-vectors
+	$(call gate_verdict,$(call gate_vector_runs,gate_rtl,$<),$(GATE_DIR)/logs_rtl,gate_rtl_fault)
 
 gate-reset: $(GATE_DIR)/reset.vvp
 	$(call gate_verdict,$(GATE_RESET_RUNS),$(GATE_DIR)/logs_reset,gate_no_reset)
