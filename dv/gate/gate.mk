@@ -16,7 +16,7 @@ gate-synth: $(GATE_RESULTS)/1_2_yosys.v
 $(GATE_RESULTS)/1_2_yosys.v: $(SYN_SRC)
 	@rm -rf $(GATE_FLOW); mkdir -p $(GATE_FLOW)
 	@echo "synth trg_top LANES=$(GATE_LANES)"
-	@$(GATE_TIME) -o $(GATE_DIR)/synth.time $(ORFS) TRG_TOP=trg_top TRG_LANES=$(GATE_LANES) \
+	@$(GATE_TIME) -o $(GATE_DIR)/synth.time $(call ORFS,synth,$(GATE_FLOW)) TRG_TOP=trg_top TRG_LANES=$(GATE_LANES) \
 		WORK_HOME=$(GATE_FLOW) $(SYN_FLOW_ARGS) synth > $(GATE_FLOW)/flow.log 2>&1 || \
 		(tail -n 20 $(GATE_FLOW)/flow.log; exit 1)
 	@cat $(GATE_DIR)/synth.time
@@ -30,8 +30,10 @@ $(GATE_NETLIST): $(GATE_RESULTS)/1_2_yosys.v
 	@grep -q '^module trg_top_gate(' $@ || (echo "no trg_top in $<"; exit 1)
 
 # Each cell becomes the logic function of its Liberty entry and the netlist is
-# flattened, which simulates far faster than the platform's UDP models. The
-# flow marks kept modules, so the mark is cleared before flattening.
+# flattened, since the platform's cell models hold UDP tables that Verilator
+# cannot read. The flow marks kept modules, so the marks are cleared first.
+# A cell without a function (a clock gate) would stay a black box, which the
+# selection check refuses.
 GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATE_PLAIN = $(GATE_DIR)/trg_top_plain.v
 
@@ -40,9 +42,8 @@ $(GATE_PLAIN): $(GATE_NETLIST)
 	$(GATE_TIME) -o $(GATE_DIR)/plain.time yosys -q -l $(GATE_DIR)/plain.log -p \
 		"$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
 		read_verilog $<; hierarchy -check -top trg_top_gate; setattr -mod -unset keep_hierarchy; \
-		flatten -noscopeinfo; opt_clean; \
-		select -assert-none t:* t:\$$* %d; write_verilog -noattr $@" > /dev/null || \
-		(tail -20 $(GATE_DIR)/plain.log; exit 1)
+		flatten -noscopeinfo; opt_clean; select -assert-none t:* t:\$$* %d; \
+		write_verilog -noattr $@" > /dev/null || (tail -20 $(GATE_DIR)/plain.log; exit 1)
 	@cat $(GATE_DIR)/plain.time
 
 # stimulus and expected words of one configuration, written by the C model
@@ -60,7 +61,7 @@ gate-vectors: $(GATE_DIR)/trg_gate_vectors
 	@mkdir -p $(GATE_VECTORS)
 	$< $(GATE_VECTORS) $(GATE_LANES) $(GATE_SEED) $(GATE_VECTOR_ARGS) | tee $(GATE_VECTORS)/vectors.log
 
-# the plain netlist in Verilator; registers start at random values
+# registers start at random values (+verilator+rand+reset+2 in the runs)
 GATE_BENCH_VERILATOR = verilator --binary --timing --verilate-jobs $(DV_BUILD_JOBS) --output-split 20000 \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-initial unique --x-assign unique \
 	--top-module tb_gate_vectors -GLANES=$(GATE_LANES)
