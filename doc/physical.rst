@@ -507,7 +507,10 @@ Layout
 ------
 
 ``make pnr UNIT=<unit>`` runs the complete flow on one unit at LANES = 16
-(``trg_bps`` at LANES = 4, ``trg_csr`` without a lane count). It prints the
+(``trg_csr`` without a lane count). The three lane datapaths ``trg_bps``,
+``trg_interp`` and ``trg_comp`` are placed at LANES = 4
+(``PNR_SMALL_UNITS``, ``PNR_SMALL_LANES``), because at LANES = 16 each maps
+to roughly 100,000 to 200,000 cells, beyond what the layout machine routes. It prints the
 stage reached, and the cell count, area and worst setup and hold slack after
 placement, clock tree synthesis, routing and the final report. It fails
 unless the final stage is reached with every figure present. Units are

@@ -4,7 +4,9 @@ SYN_UNITS ?= trg_ingress trg_pilot_est trg_fo_track trg_interp trg_bps trg_slip 
 SYN_LANES ?= 256
 SYN_BPS_LANES ?= 16
 PNR_LANES ?= 16
-PNR_BPS_LANES ?= 4
+# units placed at the reduced lane count: past about 60,000 cells at LANES = 16
+PNR_SMALL_UNITS ?= trg_bps trg_interp trg_comp
+PNR_SMALL_LANES ?= 4
 SYN_CORES ?= 4
 # prefix for the flow runs, for example a lock that serializes large jobs
 SYN_LAUNCH ?=
@@ -21,8 +23,10 @@ ORFS = $(SYN_LAUNCH) /usr/bin/time -v -o $(2)/$(1)_time.txt env MAKEFLAGS= $(MAK
 	--no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) TRG_ROOT=$(CURDIR) NUM_CORES=$(SYN_CORES)
 
-# trg_csr has no lane count, trg_bps is run reduced
+# trg_csr has no lane count, trg_bps (and in layout the units of
+# PNR_SMALL_UNITS) run reduced
 syn_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter trg_bps,$(1)),$(2),$(3)))
+pnr_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter $(PNR_SMALL_UNITS),$(1)),$(PNR_SMALL_LANES),$(PNR_LANES)))
 
 .PHONY: synth pnr
 
@@ -49,8 +53,8 @@ $(SYN_DIR)/%/sta.txt: $(SYN_SRC)
 pnr:
 	@test -n "$(UNIT)" || (echo "pnr needs UNIT, one of: $(SYN_UNITS)"; exit 1)
 	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)
-	@echo "pnr $(UNIT) LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES))"
-	-@$(call ORFS,pnr,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call syn_lanes,$(UNIT),$(PNR_BPS_LANES),$(PNR_LANES)) \
+	@echo "pnr $(UNIT) LANES=$(call pnr_lanes,$(UNIT))"
+	-@$(call ORFS,pnr,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call pnr_lanes,$(UNIT)) \
 		WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
 	@python3 syn/summary.py pnr $(PNR_DIR)/$(UNIT) $(UNIT) > $(PNR_DIR)/$(UNIT)/summary.txt; \
 		status=$$?; cat $(PNR_DIR)/$(UNIT)/summary.txt; exit $$status

@@ -64,14 +64,14 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make rsnr` | RSNR cost at BER 1e-2 in pilot-only mode, 10^6 symbols per SNR point |
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
-| `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps at LANES = 4) |
+| `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4) |
 | `make gate` | The top synthesized at LANES = 4: top-level tests on the netlist in Verilator (`make gate-test`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about two hours and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
 
-`make pnr` places the block unit by unit at LANES = 16 (trg_bps at
-LANES = 4) with the same flow configuration and constraints as `make synth`,
+`make pnr` places the block unit by unit at LANES = 16 (trg_bps,
+trg_interp and trg_comp at LANES = 4) with the same flow configuration and constraints as `make synth`,
 because a full-size unit does not fit the layout machine.
 
 ## Measured results
