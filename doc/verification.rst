@@ -351,22 +351,104 @@ Gate-level simulation
 ---------------------
 
 ``make gate`` synthesizes the whole top at LANES = 4, the smallest lane count
-of the design, and runs the netlist in two simulators. It is not part of CI,
+of the design, and runs the netlist in two benches. It is not part of CI,
 because it needs the OpenROAD flow scripts with the ASAP7 platform and takes
 far longer than the CI budget.
 
 Synthesis is the flow's synthesis step with ``syn/config.mk`` and
 ``SYN_FLOW_ARGS``, as ``make synth`` runs a unit, but with ``trg_top`` as the
 top, whose ports are already flat. ``SYN_LAUNCH`` and ``SYN_CORES`` apply as
-there. The hierarchical netlist is simulated as the flow writes it, with only
-its top renamed to ``trg_top_gate``. It is not flattened, since neither
-simulator needs a flat netlist. Icarus reads the
-platform's cell models, in which every flip-flop starts at X. Verilator cannot
-read their UDP tables, so it gets the combinational models with the tables
-removed and ``dv/gate/DFFHQx4_ASAP7_75t_R.v`` for the one flip-flop that
-synthesis maps to. A netlist that uses another sequential cell therefore
-fails to build in Verilator. Netlists, logs and the flow's work area stay in
-``$(BUILD)/gate``.
+there. The top of the hierarchical netlist is renamed to ``trg_top_gate``.
+Netlists, vectors, logs and the flow's work area stay in ``$(BUILD)/gate``.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+The test on the netlist replays vectors written by the C model, so its bench
+needs no DPI. ``dv/gate/trg_gate_vectors.c`` is linked with the model and the
+channel. For one configuration and seed it writes the stimulus of every clock
+(both resets, the APB signals, ``in_valid``, ``in_sof`` and ``in_data``) to
+``stimulus.txt``, feeds the same edges to the bit-true model, and writes each
+output word of the model with the cycle in which it is due to
+``expected.txt``. The stimulus holds both resets low for four clocks, writes
+BPS, LOOP, LOOP_INIT, SLIP, LOCK, MODE, LFSR_TAPS, SEED_X and SEED_Y, requests
+a commit, and holds the first superframe start until the jump tables are
+ready. The words follow with random gaps. Idle clocks carry changing data and
+a random ``in_sof``, which the block must ignore. STATUS is read every 16
+clocks alongside the traffic, and after the drain a snapshot is taken and
+STATUS, FREQ, the six counters and both power registers are read. The vectors
+are written at run time and are not committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value (``GATE_SEED``, ``GATE_VECTOR_ARGS``)
+   * - Seed
+     - 107
+   * - Modes
+     - 16QAM, blind BPS with pilot slip correction, 16 phases, block
+       averaging over 16 symbols, joint, no pilot averaging across the
+       polarizations, S = 32, offset 0, as in
+       ``bps_16qam_blind_16_block16_joint``
+   * - Channel
+     - 18 dB SNR, 1 MHz linewidth, 20 MHz offset, and a quarter-turn phase
+       step at symbol 150
+   * - LOCK
+     - 0x00010123, windows of 8 pilot positions and runs of one, so that lock
+       is reached within the test
+   * - Traffic
+     - 96 words with 5% gaps, 348 clocks in all
+
+Of the 96 expected words, 12 carry pilot marks, 6 start a superframe, 32 are
+locked and 2 carry slip flags on both polarizations.
+
+``dv/gate/tb_gate_vectors.sv`` drives the inputs at the falling edge and
+samples the outputs a quarter period later. From the cycle after the first
+reset edge it checks in every cycle that:
+
+- ``out_valid`` is 0 or 1, and high exactly in the cycles in which expected
+  words are due;
+- each output word equals the next expected word in ``out_data``,
+  ``out_pilot``, ``out_sof``, ``out_lock`` and ``out_slip``;
+- ``out_sof``, ``out_lock``, ``out_slip`` and ``out_pilot`` are 0 while
+  ``out_valid`` is low;
+- every APB access completes in its access phase with ``pslverr`` low, and
+  every read returns the model's value.
+
+A run passes only when every expected word came out and no check failed.
+``dv/gate/trg_top_gate_rtl.sv`` gives the RTL top the netlist's module name,
+so the same bench and vectors also run on the RTL (``make gate-test-rtl``,
+Verilator).
+
+The platform's cell models cannot be used for this test. Verilator cannot
+read their UDP tables, and Icarus takes about a minute for each cycle with
+words in the pipeline. Yosys therefore reads the ASAP7 Liberty files (RVT,
+typical corner) with ``read_liberty -ignore_miss_func``, so that every cell
+becomes the logic function of its Liberty entry, clears the flow's
+keep-hierarchy marks, flattens the netlist and writes it as plain Verilog
+(``trg_top_plain.v``). The step fails if a cell without a function is left
+as a black box. Verilator builds the plain netlist with
+``--x-initial unique``, and the runs start every register at a random value
+(``+verilator+rand+reset+2``).
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/gate/tb_gate_reset.sv`` runs the hierarchical netlist in Icarus with the
+platform's cell models, in which every flip-flop starts at X. Both resets are
+held low for four cycles and released. From the first cycle after reset,
+``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
+``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench reads ID
+(and checks its value), STATUS and an unmapped address (and checks
+``pslverr``) from the first cycle after reset without wait states, then runs
+idle for the latency plus 16 cycles. ``+WORDS=n`` sends n words of known data
+before that. None are sent by default because of the speed of the cell
+models.
+
+Runs
+~~~~
 
 .. list-table::
    :header-rows: 1
@@ -374,37 +456,26 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
 
    * - Run
      - Check
-   * - ``format_16qam``, ``bps_16qam_pb_16_slide16_pol``
-     - Tests of the top-level list on the netlist, in Verilator. The
-       testbench is that of ``make test``, with ``dv/gate/trg_top.sv`` in
-       place of the RTL top and without the checkers bound into the RTL.
-       Every output word is compared with the bit-true model.
-   * - ``gate_fault``
-     - The first test with ``+GATE_FAULT``, which inverts bit 0 of
-       ``out_data`` between the netlist and the testbench. It must fail.
+   * - ``gate_test``
+     - The vectors on the plain netlist (``make gate-test``).
+   * - ``gate_test_fault``
+     - The same with ``+GATE_FAULT``, which inverts bit 0 of ``out_data``
+       between the netlist and the checks. It must fail.
+   * - ``gate_rtl``, ``gate_rtl_fault``
+     - The same two runs on the RTL top (``make gate-test-rtl``).
    * - ``gate_reset``
-     - ``dv/gate/tb_gate_reset.sv`` in Icarus. Both resets are held low for
-       four cycles from X and released. From the first cycle after reset,
-       ``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
-       ``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench
-       reads ID (and checks its value), STATUS and an unmapped address (and
-       checks ``pslverr``) from the first cycle after reset without wait
-       states, then runs idle for the latency plus 16 cycles. ``+WORDS=n``
-       sends n words of known data before that. A cycle with words in the
-       pipeline takes about a minute in Icarus at LANES = 4, so by default
-       none are sent.
+     - Reset from X (``make gate-reset``).
    * - ``gate_no_reset``
-     - The same bench with ``+NO_RESET``, which never asserts either reset.
+     - The reset bench with ``+NO_RESET``, which never asserts either reset.
        It must fail.
 
-``make gate`` runs ``make gate-test`` (Verilator) and ``make gate-reset``
-(Icarus). Each fails unless its real runs pass and its planted run reports its
-own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
-form of ``dv/dv.mk``.
+``make gate`` runs ``make gate-test`` and ``make gate-reset``. Each target
+fails unless its real run passes and its planted run reports its own failure.
 
-The runs below were made on a netlist of the RTL before the area changes of
-trg_bps, trg_interp, trg_comp and trg_slip. Times are wall clock on a shared
-machine.
+Times below are wall clock on a shared machine. The netlist rows were
+measured on a netlist of the RTL before the area changes of trg_bps,
+trg_interp, trg_comp and trg_slip. ``make gate-test-rtl`` was run on the RTL
+of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -422,10 +493,13 @@ machine.
        26 minutes.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
+   * - ``make gate-test-rtl``
+     - Passes. All 96 words match, and 18 reads and 11 writes complete as
+       expected. The Verilator build takes 383 s at a peak of 0.5 GB, and
+       each run 0.1 s. ``gate_rtl_fault`` fails as planted, with all 96
+       words wrong.
    * - ``make gate-test``
-     - No result. The Verilator build of the netlist did not finish within
-       77 minutes (6.2 GB), so neither test on the netlist nor
-       ``gate_fault`` has run.
+     - Not run. No netlist of this revision has been synthesized.
 
 Results
 -------
