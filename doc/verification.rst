@@ -50,7 +50,7 @@ Running
      - RSNR at BER 1e-2 for DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6
        symbols per SNR point.
    * - ``make test-unit``
-     - The unit testbenches of trg_bps and trg_slip at LANES = 16 and 4.
+     - The unit testbenches of trg_bps and trg_slip at LANES = 64, 16 and 4.
    * - ``make perf``
      - The performance figures on the RTL over 10^6 payload symbols per
        point: RSNR cost, quantization loss, AWGN penalty per format and mode,
@@ -338,14 +338,102 @@ Unit testbenches
 ----------------
 
 The unit testbenches drive trg_bps and trg_slip through their own ports at
-LANES = 16 and 4. Expected values come from the model's own BPS and slip
+LANES = 64, 16 and 4. Expected values come from the model's own BPS and slip
 functions, fed through a small DPI layer with what the bench drives. The BPS
 bench checks the fine index of every lane and the quadrant of every pilot
 over all 144 combinations of format, phases, span, averaging, window and
 joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
-magnitudes at and around the floor.
+magnitudes at and around the floor. It checks the quadrant of every lane and
+the slip flags of every word, and the slip and corrected-symbol counts of
+every word with a slip event.
+
+LANES = 64 is the smallest lane count at which trg_bps splits a word into
+leading groups, which the windows of the previous word reach into, and later
+groups. It is also the smallest at which a word holds two pilot slots (at
+S = 32), so that trg_slip adds the corrected symbols of more than one slot.
+Two directed tests aim at these structures and run at every lane count:
+
+* ``groups`` makes every 16-lane group of a word either flat (all symbols
+  zero, which ties every test phase) or turned by a phase of its own, and
+  leaves 30 % of the clocks empty. A flat symbol then takes its decision only
+  from the groups and words its sum can see. The run fails unless some flat
+  symbols were decided away from the first test phase.
+* ``slots`` places one slip in the segment of each pilot of a word with even
+  odds, on the segment's first symbol, on the pilot itself or in between.
+  A random quadrant replaces the reported one at 1 % of the pilots and the
+  magnitude falls below the floor at 5 %, so that most slips are accepted.
+  The run fails unless a slip was accepted, and at LANES = 64 unless one was
+  accepted at slot 1.
+
+Two consecutive pilots never both accept a slip, because the first needs the
+candidate of the second to equal its own and the second needs it to differ.
+At LANES = 64 the slip count of a word is therefore at most 1 per
+polarization, and counts of 2 or more are reached only from LANES = 128.
+
+.. list-table:: Unit runs and words per run
+   :header-rows: 1
+
+   * - Bench
+     - LANES
+     - Runs
+   * - trg_bps
+     - 64
+     - random 3,000, ties 400, pilots 400, short 800, gaps 1,000,
+       groups 1,500
+   * - trg_bps
+     - 16
+     - random 8,000 (two seeds), ties 800, pilots 800, short 1,500,
+       gaps 2,000, groups 2,000
+   * - trg_bps
+     - 4
+     - random 16,000, ties 1,600, pilots 1,600, short 3,000, groups 4,000
+   * - trg_slip
+     - 64
+     - random 6,000, sweep 4,000, floor 3,000, gaps 3,000, short 2,000,
+       slots 4,000
+   * - trg_slip
+     - 16
+     - random 6,000, sweep 4,000, floor 3,000, gaps 3,000, short 2,000,
+       slots 3,000
+   * - trg_slip
+     - 4
+     - random 12,000, sweep 8,000, floor 6,000, slots 6,000
+
+The cost of the LANES = 64 benches was measured with ``make test-unit
+UNIT_JOBS=4 DV_BUILD_JOBS=4`` on the shared 8-core machine at a load of 15
+to 30, on the RTL before the cross-group carry of trg_slip was pipelined.
+The models were built one at a time, the LANES = 64 benches without a
+compiler-cache hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Build of the trg_bps bench, LANES = 64 (211 MB of C++)
+     - 18 min 54 s
+     - 2.15 GB
+   * - Build of the trg_slip bench, LANES = 64
+     - 8 min 8 s
+     - 0.32 GB
+   * - Build of the four benches at LANES = 16 and 4
+     - 6 min 15 s
+     - 0.58 GB
+   * - The 12 runs at LANES = 64
+     - 10 s
+     -
+   * - The 22 runs at LANES = 16 and 4
+     - 5 s
+     -
+   * - All 34 runs
+     - 11 to 14 s
+     -
+
+The build of the trg_bps bench at LANES = 64 is most of what the unit step
+adds to CI.
 
 Gate-level simulation
 ---------------------
