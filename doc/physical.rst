@@ -588,6 +588,42 @@ with no DRC violation.
      - 195.8
      - 26.4
 
+``make pnr UNIT=trg_fo_track`` at LANES = 16 reached the final stage in one
+run with no router DRC violation, in 1 h 46 min with a peak of 6.8 GB on six
+cores of a loaded machine. The worst setup path is at the WC corner, from the
+loop's reinitialization request to its integrator, and the worst hold path at the BC corner,
+in the estimate delay line of the NCO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 23 23
+
+   * - After
+     - Cells
+     - Area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - Placement
+     - 17,013
+     - 2,510
+     - 573.4
+     - 36.7
+   * - Clock tree
+     - 17,927
+     - 2,660
+     - 565.7
+     - 0.3
+   * - Routing
+     - 17,927
+     - 2,660
+     - 517.8
+     - 26.5
+   * - Final report
+     - 17,927
+     - 2,660
+     - 555.3
+     - 25.2
+
 Not run
 -------
 
@@ -602,4 +638,4 @@ The following were not run, so no figure above stands for them:
   it is to be timed per group module as described above.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for any unit but trg_csr and trg_pilot_est.
+- ``make pnr`` for trg_ingress, trg_interp, trg_bps, trg_slip and trg_comp.

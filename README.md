@@ -97,6 +97,7 @@ model at LANES = 16 and 4 (see known issues).
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_slip 304,721, trg_comp 2,348,314 (about 4,590 per lane and polarization), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
+| Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
