@@ -239,6 +239,16 @@ module trg_interp
     end
   end
 
+  // The intervals are registered before they fan out to every group, because
+  // that broadcast crosses the whole word and needs a stage of its own.
+  logic [1:0][NSPAN-1:0][PH_W-1:0] span_base_q;
+  logic [1:0][NSPAN-1:0][PH_W-1:0] span_diff_q;
+
+  always_ff @(posedge clk) begin
+    span_base_q <= span_base;
+    span_diff_q <= span_diff;
+  end
+
   // lane groups
   localparam int LANE_W = 9;
 
@@ -264,8 +274,8 @@ module trg_interp
         .first_lane (LANE_W'(g * GROUP)),
         .spacing    (look[LOOK].spacing),
         .grid_offset(look[LOOK].grid_offset),
-        .span_base  (span_base),
-        .span_diff  (span_diff),
+        .span_base  (span_base_q),
+        .span_diff  (span_diff_q),
         .coarse_sym (group_coarse)
     );
   end

@@ -49,8 +49,7 @@ module trg_interp_group
   // a group of at most 16 lanes meets two intervals at most, because the spacing is 32 or more
   logic [LANE_W-1:0] group_position;
   logic [SPAN_W-1:0] first_span;
-  logic [1:0][1:0][PH_W-1:0] pick_base;
-  logic [1:0][1:0][PH_W-1:0] pick_diff;
+  logic [1:0][NSPAN-1:0] pick_span;
   logic [GROUP-1:0] pick_upper;
   logic [GROUP-1:0][FRAC_W-1:0] pick_frac;
 
@@ -65,19 +64,9 @@ module trg_interp_group
   end
 
   always_comb begin
-    pick_base = '0;
-    pick_diff = '0;
-    for (int p = 0; p < 2; p++) begin
-      for (int j = 0; j < NSPAN; j++) begin
-        if (first_span == SPAN_W'(j)) begin
-          pick_base[p][0] = span_base[p][j];
-          pick_diff[p][0] = span_diff[p][j];
-        end
-        if (first_span + 1'b1 == SPAN_W'(j)) begin
-          pick_base[p][1] = span_base[p][j];
-          pick_diff[p][1] = span_diff[p][j];
-        end
-      end
+    for (int j = 0; j < NSPAN; j++) begin
+      pick_span[0][j] = first_span == SPAN_W'(j);
+      pick_span[1][j] = first_span + 1'b1 == SPAN_W'(j);
     end
   end
 
@@ -103,18 +92,34 @@ module trg_interp_group
     end
   end
 
-  logic [1:0][1:0][PH_W-1:0] group_base;
-  logic [1:0][1:0][PH_W-1:0] group_diff;
+  logic [1:0][NSPAN-1:0] group_span;
   logic [GROUP-1:0] lane_upper;
   logic [GROUP-1:0][FRAC_W-1:0] lane_frac;
   logic [GROUP-1:0][PH_W-1:0] lane_nco;
 
   always_ff @(posedge clk) begin
-    group_base <= pick_base;
-    group_diff <= pick_diff;
+    group_span <= pick_span;
     lane_upper <= pick_upper;
     lane_frac  <= pick_frac;
     lane_nco   <= nco_late;
+  end
+
+  // The intervals arrive one clock after the grid offset, from a register in
+  // the parent, so the selection is registered and applied to them here.
+  logic [1:0][1:0][PH_W-1:0] group_base;
+  logic [1:0][1:0][PH_W-1:0] group_diff;
+
+  always_comb begin
+    group_base = '0;
+    group_diff = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int j = 0; j < NSPAN; j++) begin
+          group_base[p][k] |= group_span[k][j] ? span_base[p][j] : '0;
+          group_diff[p][k] |= group_span[k][j] ? span_diff[p][j] : '0;
+        end
+      end
+    end
   end
 
   // interpolation and phase add
