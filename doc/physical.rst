@@ -282,9 +282,49 @@ trg_interp
 
 Every ``trg_interp_group`` instance has the same parameters. The first lane
 of a group is a port, driven with a constant by ``trg_interp``, so one
-group definition can serve all 16 instances at LANES = 256. The
-group derotates with three products per symbol instead of
-four::
+group definition serves all 16 instances at LANES = 256.
+
+The unit holds LOOK words of look-ahead (one word at LANES = 256) and
+takes 5 + LOOK clocks in every mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Stage
+     - Registers at the end
+     - Logic
+   * - 1 to LOOK
+     - Look-ahead words, and in stage LOOK the grid positions of the next
+       word to be processed (``target``)
+     - Grid positions from the spacing and the grid offset
+   * - LOOK + 1
+     - Interval ends and differences (``span_base_q``, ``span_diff_q``) in
+       ``trg_interp``, and in each group its two interval selections and
+       the lane fractions
+     - Match of every estimate position in the look-ahead against the grid,
+       left and right carries over the grid points, difference of the ends
+   * - LOOK + 2
+     - Lane phases
+     - Broadcast of the intervals to the groups, interval selection,
+       interpolation product, NCO phase add
+   * - LOOK + 3
+     - Cosine and sine
+     - Quarter-wave table
+   * - LOOK + 4
+     - Derotation products
+     - Three products per symbol
+   * - LOOK + 5
+     - Coarse symbols
+     - Sums, rounding and saturation
+
+The intervals are registered before they fan out to the groups, because at
+LANES = 256 that broadcast crosses the whole word. Each group registers a
+one-hot selection of its two intervals in stage LOOK + 1, from the grid
+offset alone, and applies it after the broadcast. The coarse symbols are
+the same as with the selection ahead of the register.
+
+The group derotates with three products per symbol instead of four::
 
    iC + qS = i (C - S) + S (i + q)
    qC - iS = i (C - S) + C (q - i)
@@ -314,6 +354,10 @@ of their operands:
      - 19
      - 64
 
+These widths and counts are those of the ``$mul`` cells in a Yosys netlist
+of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
+through the coarse script and ``wreduce``. No make target runs this check.
+
 trg_comp
 ~~~~~~~~
 
@@ -321,7 +365,9 @@ trg_comp
 derotation, with the table index selecting RC, RS and RC - RS. The 32-entry
 difference is a function of the 5-bit index and maps to a small table. The
 multipliers are 10 x 11 bits for ci (RC - RS) and 11 x 11 bits for
-RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum.
+RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum. The
+same Yosys check on ``trg_comp_group`` (GROUP = 16) finds 16 multipliers of
+10 x 11 bits and 32 of 11 x 11 bits, each with a 20-bit result.
 
 Only the bits that the rounding needs wait for the quadrant. For a sum
 x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
