@@ -376,6 +376,10 @@ x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
 comparisons of l, 11 bits per component instead of 20, and the final
 rounding is a 10-bit addition.
 
+The trg_comp row of the results at LANES = 256 was measured before the
+three-product derotation and the shorter hold. ``make synth`` has not been
+run on the current trg_comp.
+
 trg_slip
 ~~~~~~~~
 
