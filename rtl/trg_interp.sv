@@ -130,24 +130,35 @@ module trg_interp
   end
 
   // estimates on the grid of the word in process
+  // Every grid point is a flat OR over all look-ahead slots. Written as an
+  // accumulation it maps to a chain of (LOOK + 1) * NSLOT gates, which at
+  // LANES = 4 is 65 deep.
+  localparam int NCAND = (LOOK + 1) * NSLOT;
+
   logic [1:0][NGRID-1:0] grid_valid;
   logic [1:0][NGRID-1:0][PH_W-1:0] grid_psi;
 
-  always_comb begin
-    grid_valid = '0;
-    grid_psi   = '0;
-    for (int d = 0; d <= LOOK; d++) begin
-      for (int s = 0; s < NSLOT; s++) begin
-        for (int j = 0; j < NGRID; j++) begin
-          if ({{(POS_W - EST_POS_W) {look[LOOK-d].est_pos[s][EST_POS_W-1]}}, look[LOOK-d].est_pos[s]} == target[d][j]) begin
-            for (int p = 0; p < 2; p++) begin
-              if (visible[d] && look[LOOK-d].est_valid[p][s]) begin
-                grid_valid[p][j] = 1'b1;
-                grid_psi[p][j]   = grid_psi[p][j] | look[LOOK-d].psi[p][s];
-              end
+  for (genvar p = 0; p < 2; p++) begin : g_grid_pol
+    for (genvar j = 0; j < NGRID; j++) begin : g_grid_point
+      logic [NCAND-1:0] hit;
+      logic [PH_W-1:0][NCAND-1:0] hit_bit;
+
+      always_comb begin
+        for (int d = 0; d <= LOOK; d++) begin
+          for (int s = 0; s < NSLOT; s++) begin
+            hit[d*NSLOT+s] = visible[d] && look[LOOK-d].est_valid[p][s] &&
+                ({{(POS_W - EST_POS_W) {look[LOOK-d].est_pos[s][EST_POS_W-1]}}, look[LOOK-d].est_pos[s]} == target[d][j]);
+            for (int b = 0; b < PH_W; b++) begin
+              hit_bit[b][d*NSLOT+s] = hit[d*NSLOT+s] & look[LOOK-d].psi[p][s][b];
             end
           end
         end
+      end
+
+      assign grid_valid[p][j] = |hit;
+
+      for (genvar b = 0; b < PH_W; b++) begin : g_bit
+        assign grid_psi[p][j][b] = |hit_bit[b];
       end
     end
   end
