@@ -358,6 +358,39 @@ These widths and counts are those of the ``$mul`` cells in a Yosys netlist
 of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
 through the coarse script and ``wreduce``. No make target runs this check.
 
+Each grid point of the match is an OR over every look-ahead slot, written as
+a reduction so that it maps to a tree and not to a chain of one gate per
+slot. The visibility of the look-ahead words, which ends at the first word
+with a gap after it, is still a chain of one gate per word. At LANES = 256
+that chain is one word long, but at LANES = 4 (64 look-ahead words) it
+decides the worst path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 32
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Measured by
+   * - 4
+     - 90,858
+     - 22,714
+     - 16,132
+     - -138.0
+     - -5,954.6
+     - 0:04:26
+     - ``make synth SYN_UNITS=trg_interp SYN_LANES=4``
+
+The worst path at LANES = 4 runs from a look-ahead register (``look``)
+through the visibility chain and the grid match to ``span_diff_q``, so the
+unit does not meet the clock at the lane count that ``make pnr`` uses
+(known issue). The run peaked at 654 MB with ``SYN_CORES=2``.
+
 trg_comp
 ~~~~~~~~
 
@@ -377,8 +410,33 @@ comparisons of l, 11 bits per component instead of 20, and the final
 rounding is a 10-bit addition.
 
 The trg_comp row of the results at LANES = 256 was measured before the
-three-product derotation and the shorter hold. ``make synth`` has not been
-run on the current trg_comp.
+three-product derotation and the shorter hold. The current trg_comp has been
+synthesized only at LANES = 4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 32
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Measured by
+   * - 4
+     - 60,924
+     - 15,231
+     - 11,554
+     - 430.0
+     - 0.0
+     - 0:01:25
+     - ``make synth SYN_UNITS=trg_comp SYN_LANES=4``
+
+Its worst path runs from the wrapper input (``in_q``) through the table
+lookup of RC - RS and the product ci (RC - RS) to ``prod_diff``. The run
+peaked at 536 MB with ``SYN_CORES=2``.
 
 trg_slip
 ~~~~~~~~
