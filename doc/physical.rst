@@ -358,6 +358,40 @@ These widths and counts are those of the ``$mul`` cells in a Yosys netlist
 of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
 through the coarse script and ``wreduce``. No make target runs this check.
 
+``make synth SYN_UNITS=trg_interp SYN_CORES=6`` at LANES = 256 gives the
+figures below. The run was made before the grid match described next was
+written as a reduction, when each grid point was a chain over the 16
+look-ahead slots of LANES = 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 10 22
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - 256
+     - 3,627,607
+     - 14,170
+     - 392,697
+     - 348.0
+     - 0.0
+     - 0:22:09
+     - 14,448 MB
+     - ``make synth SYN_UNITS=trg_interp``
+
+The ten worst paths all start at ``target`` and end at ``span_diff_q``,
+through the estimate position match, the carries over the grid points and
+the difference of the interval ends. The broadcast to the groups and the
+interpolation are not among them. The peak memory is that of the timing
+step.
+
 Each grid point of the match is an OR over every look-ahead slot, written as
 a reduction so that it maps to a tree and not to a chain of one gate per
 slot. The visibility of the look-ahead words, which ends at the first word
