@@ -382,7 +382,7 @@ look-ahead slots of LANES = 256.
      - 392,697
      - 348.0
      - 0.0
-     - 0:22:09
+     - 0:22:10
      - 14,448 MB
      - ``make synth SYN_UNITS=trg_interp``
 
