@@ -282,9 +282,49 @@ trg_interp
 
 Every ``trg_interp_group`` instance has the same parameters. The first lane
 of a group is a port, driven with a constant by ``trg_interp``, so one
-group definition can serve all 16 instances at LANES = 256. The
-group derotates with three products per symbol instead of
-four::
+group definition serves all 16 instances at LANES = 256.
+
+The unit holds LOOK words of look-ahead (one word at LANES = 256) and
+takes 5 + LOOK clocks in every mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Stage
+     - Registers at the end
+     - Logic
+   * - 1 to LOOK
+     - Look-ahead words, and in stage LOOK the grid positions of the next
+       word to be processed (``target``)
+     - Grid positions from the spacing and the grid offset
+   * - LOOK + 1
+     - Interval ends and differences (``span_base_q``, ``span_diff_q``) in
+       ``trg_interp``, and in each group its two interval selections and
+       the lane fractions
+     - Match of every estimate position in the look-ahead against the grid,
+       left and right carries over the grid points, difference of the ends
+   * - LOOK + 2
+     - Lane phases
+     - Broadcast of the intervals to the groups, interval selection,
+       interpolation product, NCO phase add
+   * - LOOK + 3
+     - Cosine and sine
+     - Quarter-wave table
+   * - LOOK + 4
+     - Derotation products
+     - Three products per symbol
+   * - LOOK + 5
+     - Coarse symbols
+     - Sums, rounding and saturation
+
+The intervals are registered before they fan out to the groups, because at
+LANES = 256 that broadcast crosses the whole word. Each group registers a
+one-hot selection of its two intervals in stage LOOK + 1, from the grid
+offset alone, and applies it after the broadcast. The coarse symbols are
+the same as with the selection ahead of the register.
+
+The group derotates with three products per symbol instead of four::
 
    iC + qS = i (C - S) + S (i + q)
    qC - iS = i (C - S) + C (q - i)
@@ -314,6 +354,77 @@ of their operands:
      - 19
      - 64
 
+These widths and counts are those of the ``$mul`` cells in a Yosys netlist
+of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
+through the coarse script and ``wreduce``. No make target runs this check.
+
+``make synth SYN_UNITS=trg_interp SYN_CORES=6`` at LANES = 256 gives the
+figures below. The run was made before the grid match described next was
+written as a reduction, when each grid point was a chain over the 16
+look-ahead slots of LANES = 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 10 22
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Peak memory
+     - Measured by
+   * - 256
+     - 3,627,607
+     - 14,170
+     - 392,697
+     - 348.0
+     - 0.0
+     - 0:22:10
+     - 14,448 MB
+     - ``make synth SYN_UNITS=trg_interp``
+
+The ten worst paths all start at ``target`` and end at ``span_diff_q``,
+through the estimate position match, the carries over the grid points and
+the difference of the interval ends. The broadcast to the groups and the
+interpolation are not among them. The peak memory is that of the timing
+step.
+
+Each grid point of the match is an OR over every look-ahead slot, written as
+a reduction so that it maps to a tree and not to a chain of one gate per
+slot. The visibility of the look-ahead words, which ends at the first word
+with a gap after it, is still a chain of one gate per word. At LANES = 256
+that chain is one word long, but at LANES = 4 (64 look-ahead words) it
+decides the worst path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 32
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Measured by
+   * - 4
+     - 90,858
+     - 22,714
+     - 16,132
+     - -138.0
+     - -5,954.6
+     - 0:04:26
+     - ``make synth SYN_UNITS=trg_interp SYN_LANES=4``
+
+The worst path at LANES = 4 runs from a look-ahead register (``look``)
+through the visibility chain and the grid match to ``span_diff_q``, so the
+unit does not meet the clock at the lane count that ``make pnr`` uses
+(known issue). The run peaked at 654 MB with ``SYN_CORES=2``.
+
 trg_comp
 ~~~~~~~~
 
@@ -321,7 +432,9 @@ trg_comp
 derotation, with the table index selecting RC, RS and RC - RS. The 32-entry
 difference is a function of the 5-bit index and maps to a small table. The
 multipliers are 10 x 11 bits for ci (RC - RS) and 11 x 11 bits for
-RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum.
+RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum. The
+same Yosys check on ``trg_comp_group`` (GROUP = 16) finds 16 multipliers of
+10 x 11 bits and 32 of 11 x 11 bits, each with a 20-bit result.
 
 Only the bits that the rounding needs wait for the quadrant. For a sum
 x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
@@ -329,6 +442,35 @@ x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
 1024 and -h otherwise. The hold therefore carries h (9 bits) and the two
 comparisons of l, 11 bits per component instead of 20, and the final
 rounding is a 10-bit addition.
+
+The trg_comp row of the results at LANES = 256 was measured before the
+three-product derotation and the shorter hold. The current trg_comp has been
+synthesized only at LANES = 4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 10 10 32
+
+   * - Lanes
+     - Cells
+     - Cells per lane
+     - Area (um2)
+     - Slack (ps)
+     - TNS (ps)
+     - Wall time
+     - Measured by
+   * - 4
+     - 60,924
+     - 15,231
+     - 11,554
+     - 430.0
+     - 0.0
+     - 0:01:25
+     - ``make synth SYN_UNITS=trg_comp SYN_LANES=4``
+
+Its worst path runs from the wrapper input (``in_q``) through the table
+lookup of RC - RS and the product ci (RC - RS) to ``prod_diff``. The run
+peaked at 536 MB with ``SYN_CORES=2``.
 
 trg_slip
 ~~~~~~~~
