@@ -49,13 +49,20 @@ module trg_slip
     logic [1:0][NSLOT-1:0][1:0] cand;
     logic [1:0][NSLOT-1:0]      pass;
     logic [1:0][STEP_W-1:0]     lead;
-    logic [1:0][STEP_W-1:0]     trail;
   } view_t;
+
+  // word fields needed by the scans
+  typedef struct packed {
+    logic [LANES-1:0]                pilot;
+    logic [NGROUP-1:0]               has;
+    logic [NGROUP-1:0][POS_W-1:0]    pos;
+    logic [NGROUP-1:0][NPILOT_W-1:0] rank;
+    logic [NSLOT-1:0][NGROUP-1:0]    pick;
+  } scan_t;
 
   // what the quadrant stage needs from this one
   typedef struct packed {
     logic                            blind;
-    logic [1:0][1:0]                 base;
     logic [1:0]                      early;
     logic [NGROUP-1:0]               has;
     logic [NGROUP-1:0][POS_W-1:0]    pos;
@@ -174,51 +181,20 @@ module trg_slip
       .dout (valid_step)
   );
 
-  // stage 1: quarter-turn count and step location
-  logic  [1:0][NGROUP-1:0][       1:0] turn_total;
-  peak_t [1:0][NGROUP-1:0]             peak_total;
-  tail_t [1:0][NGROUP-1:0]             tail_total;
-  logic  [1:0][NGROUP-1:0][       1:0] turn_carry;
-  logic  [1:0][NGROUP-1:0][STEP_W-1:0] peak_carry_value;
-  logic  [1:0][NGROUP-1:0][LANE_W-1:0] peak_carry_index;
-  logic  [1:0][NGROUP-1:0][STEP_W-1:0] tail_carry;
-  logic  [1:0][       1:0]             turn_word;
-  logic  [1:0][ LANES-1:0][       1:0] turn_sum;
-  logic  [1:0][ LANES-1:0]             after;
-  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_lane;
-  logic  [1:0][NGROUP-1:0][       1:0] group_turn;
-  logic  [1:0][NGROUP-1:0][STEP_W-1:0] group_value;
-  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_index;
-  logic  [1:0][NGROUP-1:0][STEP_W-1:0] group_last_value;
-  logic  [1:0][NGROUP-1:0][LANE_W-1:0] group_last_index;
+  // stage 1: carries across the groups and the pilot candidates
+  logic  [       1:0][NGROUP-1:0][       1:0] turn_total;
+  peak_t [       1:0][NGROUP-1:0]             peak_total;
+  tail_t [       1:0][NGROUP-1:0]             tail_total;
+  logic  [       1:0][NGROUP-1:0][       1:0] turn_carry;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] peak_carry_value;
+  logic  [       1:0][NGROUP-1:0][LANE_W-1:0] peak_carry_index;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] tail_carry;
+  logic  [       1:0][       1:0]             turn_word;
+  logic  [       1:0][NGROUP-1:0][       1:0] group_turn;
+  peak_t [       1:0][NGROUP-1:0]             group_peak;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] group_front;
+  logic  [NGROUP-1:0]                         lead_group;
 
-  for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
-    for (genvar group = 0; group < NGROUP; group++) begin : g_group
-      trg_slip_scan #(
-          .GROUP(GROUP)
-      ) u_scan (
-          .first           (LANE_W'(group * GROUP)),
-          .turn            (turn[pol][group*GROUP+:GROUP]),
-          .peak            (peak[pol][group*GROUP+:GROUP]),
-          .tail            (tail[pol][group*GROUP+:GROUP]),
-          .pilot           (head.pilot[group*GROUP+:GROUP]),
-          .turn_carry      (turn_carry[pol][group]),
-          .peak_carry_value(peak_carry_value[pol][group]),
-          .peak_carry_index(peak_carry_index[pol][group]),
-          .tail_carry      (tail_carry[pol][group]),
-          .turn_sum        (turn_sum[pol][group*GROUP+:GROUP]),
-          .after           (after[pol][group*GROUP+:GROUP]),
-          .pilot_lane      (group_lane[pol][group]),
-          .pilot_turn      (group_turn[pol][group]),
-          .pilot_value     (group_value[pol][group]),
-          .pilot_index     (group_index[pol][group]),
-          .last_value      (group_last_value[pol][group]),
-          .last_index      (group_last_index[pol][group])
-      );
-    end
-  end
-
-  // carries across the groups
   always_comb begin
     for (int pol = 0; pol < 2; pol++) begin
       for (int group = 0; group < NGROUP; group++) begin
@@ -244,16 +220,30 @@ module trg_slip
     );
   end
 
-  // pilot slots, candidates and the open segment
-  logic [1:0][  NSLOT-1:0][       1:0] cand;
-  logic [1:0][  NSLOT-1:0]             pass;
-  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_lane;
-  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_index;
-  logic [1:0][COUNT_W-1:0]             open_count;
-  logic [1:0][        1:0]             base;
-  logic [1:0][ STEP_W-1:0]             lead;
-  logic [1:0]                          early;
-  logic [1:0][ STEP_W-1:0]             trail;
+  for (genvar pol = 0; pol < 2; pol++) begin : g_front_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_front #(
+          .GROUP(GROUP)
+      ) u_front (
+          .turn      (turn[pol][group*GROUP+:GROUP]),
+          .peak      (peak[pol][group*GROUP+:GROUP]),
+          .pilot     (head.pilot[group*GROUP+:GROUP]),
+          .pilot_turn(group_turn[pol][group]),
+          .pilot_peak(group_peak[pol][group]),
+          .front     (group_front[pol][group])
+      );
+    end
+  end
+
+  // groups up to and including the first pilot
+  always_comb begin
+    for (int group = 0; group < NGROUP; group++) lead_group[group] = head.rank[group] == '0;
+  end
+
+  logic [1:0][ NSLOT-1:0][1:0] cand;
+  logic [1:0][ NSLOT-1:0]      pass;
+  logic [1:0][       1:0]      base;
+  logic [1:0][STEP_W-1:0]      lead;
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_pilot_pol
     trg_slip_pilot #(
@@ -263,36 +253,239 @@ module trg_slip
         .rst_n      (rst_n),
         .valid      (valid_step),
         .restart    (head.restart),
-        .cut        (head.cut),
-        .last_pilot (head.pilot[LANES-1]),
-        .npilot     (head.npilot),
         .floor      (head.floor),
         .pick       (head.pick),
         .pquad      (head.pquad[pol]),
         .pval       (head.pval[pol]),
         .pmag       (head.pmag[pol]),
-        .group_lane (group_lane[pol]),
         .group_turn (group_turn[pol]),
-        .group_value(group_value[pol]),
-        .group_index(group_index[pol]),
-        .last_value (group_last_value[pol][NGROUP-1]),
-        .last_index (group_last_index[pol][NGROUP-1]),
+        .turn_carry (turn_carry[pol]),
+        .lead_group (lead_group),
+        .group_front(group_front[pol]),
         .turn_word  (turn_word[pol]),
         .base       (base[pol]),
         .cand       (cand[pol]),
         .pass       (pass[pol]),
+        .lead       (lead[pol])
+    );
+  end
+
+  // views of the words for the pilot decisions
+  view_t          view_in;
+  view_t [LOOK:0] view_pipe;
+
+  assign view_in = '{
+          restart: head.restart,
+          cut: head.cut,
+          blind: head.blind,
+          npilot: head.npilot,
+          cand: cand,
+          pass: pass,
+          lead: lead
+      };
+
+  // the decisions read registered views only, so the newest look-ahead word
+  // has no combinational path from the carries into them
+  always_ff @(posedge clk) begin
+    view_pipe[0] <= view_in;
+    for (int stage = 1; stage <= LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
+  end
+
+  // carries and lane steps for the scans
+  // the carries are registered before the scans use them, because a path across
+  // the word and then across a group does not fit one clock at LANES = 256
+  scan_t                               scan_word;
+  logic  [1:0][NGROUP-1:0][       1:0] scan_turn_carry;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] scan_peak_value;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] scan_peak_index;
+  logic  [1:0][NGROUP-1:0][STEP_W-1:0] scan_tail_carry;
+  peak_t [1:0][NGROUP-1:0]             scan_pilot_peak;
+  logic  [1:0][NGROUP-1:0][LANE_W-1:0] scan_last_index;
+  logic  [1:0][ LANES-1:0][       1:0] scan_turn;
+  logic  [1:0][ LANES-1:0]             scan_head;
+  logic  [1:0][ LANES-1:0][STEP_W-1:0] scan_value;
+  tail_t [1:0][ LANES-1:0]             scan_tail;
+  logic                                valid_scan;
+
+  always_ff @(posedge clk) begin
+    scan_word <= '{
+        pilot: head.pilot,
+        has: head.has,
+        pos: head.pos,
+        rank: head.rank,
+        pick: head.pick
+    };
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int group = 0; group < NGROUP; group++) begin
+        scan_turn_carry[pol][group] <= base[pol] + turn_carry[pol][group];
+        scan_last_index[pol][group] <= peak[pol][group*GROUP+GROUP-1].index;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        scan_head[pol][lane]  <= peak[pol][lane].head;
+        scan_value[pol][lane] <= peak[pol][lane].value;
+      end
+    end
+    scan_peak_value <= peak_carry_value;
+    scan_peak_index <= peak_carry_index;
+    scan_tail_carry <= tail_carry;
+    scan_pilot_peak <= group_peak;
+    scan_turn       <= turn;
+    scan_tail       <= tail;
+  end
+
+  trg_valid_delay #(
+      .DEPTH(2)
+  ) u_valid_scan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (word.valid),
+      .dout (valid_scan)
+  );
+
+  // stage 2: scans with the carries and the open segment
+  logic [1:0][ LANES-1:0][       1:0] turn_sum;
+  logic [1:0][ LANES-1:0]             after;
+  logic [1:0][NGROUP-1:0][LANE_W-1:0] group_lane;
+  logic [1:0][NGROUP-1:0][LANE_W-1:0] group_index;
+  logic [1:0][NGROUP-1:0][STEP_W-1:0] group_last_value;
+  logic [1:0][NGROUP-1:0][LANE_W-1:0] group_last_index;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_scan #(
+          .GROUP(GROUP)
+      ) u_scan (
+          .first           (LANE_W'(group * GROUP)),
+          .turn            (scan_turn[pol][group*GROUP+:GROUP]),
+          .peak_head       (scan_head[pol][group*GROUP+:GROUP]),
+          .peak_value      (scan_value[pol][group*GROUP+:GROUP]),
+          .last_peak_index (scan_last_index[pol][group]),
+          .tail            (scan_tail[pol][group*GROUP+:GROUP]),
+          .pilot           (scan_word.pilot[group*GROUP+:GROUP]),
+          .pilot_peak      (scan_pilot_peak[pol][group]),
+          .turn_carry      (scan_turn_carry[pol][group]),
+          .peak_carry_value(scan_peak_value[pol][group]),
+          .peak_carry_index(scan_peak_index[pol][group]),
+          .tail_carry      (scan_tail_carry[pol][group]),
+          .turn_sum        (turn_sum[pol][group*GROUP+:GROUP]),
+          .after           (after[pol][group*GROUP+:GROUP]),
+          .pilot_lane      (group_lane[pol][group]),
+          .pilot_index     (group_index[pol][group]),
+          .last_value      (group_last_value[pol][group]),
+          .last_index      (group_last_index[pol][group])
+      );
+    end
+  end
+
+  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_lane;
+  logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_index;
+  logic [1:0][COUNT_W-1:0]             open_count;
+  logic [1:0]                          early;
+  logic [1:0][ STEP_W-1:0]             trail;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_open_pol
+    trg_slip_open #(
+        .LANES(LANES)
+    ) u_open (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .valid      (valid_scan),
+        .restart    (view_pipe[0].restart),
+        .cut        (view_pipe[0].cut),
+        .last_pilot (scan_word.pilot[LANES-1]),
+        .npilot     (view_pipe[0].npilot),
+        .lead       (view_pipe[0].lead[pol]),
+        .pick       (scan_word.pick),
+        .group_lane (group_lane[pol]),
+        .group_index(group_index[pol]),
+        .last_value (group_last_value[pol][NGROUP-1]),
+        .last_index (group_last_index[pol][NGROUP-1]),
         .slot_lane  (slot_lane[pol]),
         .slot_index (slot_index[pol]),
         .open_count (open_count[pol]),
-        .lead       (lead[pol]),
         .early      (early[pol]),
         .trail      (trail[pol])
     );
   end
 
+  // symbols corrected per slot
+  logic [1:0][NSLOT-1:0][COUNT_W-1:0] count_next;
+  logic [1:0][NSLOT-1:0][COUNT_W-1:0] count;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int slot = 0; slot < NSLOT; slot++) begin
+        count_next[pol][slot] = COUNT_W'(SUM_W'(slot_lane[pol][slot]) + SUM_W'(1) -
+                                         SUM_W'(slot_index[pol][slot]));
+      end
+
+      // the first segment reaches back into the words before when its largest step lies there
+      if (early[pol]) begin
+        count_next[pol][0] = COUNT_W'(SUM_W'(slot_lane[pol][0]) + SUM_W'(1) + SUM_W'(open_count[pol]));
+      end
+    end
+  end
+
+  trg_delay #(
+      .W    (2 * NSLOT * COUNT_W),
+      .DEPTH(LOOK)
+  ) u_count_hold (
+      .clk (clk),
+      .din (count_next),
+      .dout(count)
+  );
+
+  // per-lane results and the open segment wait for the look-ahead words
+  hold_t                        hold_in;
+  hold_t                        hold;
+  logic  [1:0][ LANES-1:0][2:0] lane_in;
+  logic  [1:0][ LANES-1:0][2:0] lane_hold;
+  logic  [1:0][STEP_W-1:0]      trail_hold;
+
+  assign hold_in = '{
+          blind: view_pipe[0].blind,
+          early: early,
+          has: scan_word.has,
+          pos: scan_word.pos,
+          rank: scan_word.rank
+      };
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_in[pol][lane] = {after[pol][lane], turn_sum[pol][lane]};
+      end
+    end
+  end
+
+  trg_delay #(
+      .W    ($bits(hold_t)),
+      .DEPTH(LOOK)
+  ) u_hold (
+      .clk (clk),
+      .din (hold_in),
+      .dout(hold)
+  );
+
+  trg_delay #(
+      .W    (2 * LANES * 3),
+      .DEPTH(LOOK)
+  ) u_lane_hold (
+      .clk (clk),
+      .din (lane_in),
+      .dout(lane_hold)
+  );
+
+  trg_delay #(
+      .W    (2 * STEP_W),
+      .DEPTH(LOOK)
+  ) u_trail_hold (
+      .clk (clk),
+      .din (trail),
+      .dout(trail_hold)
+  );
+
   // pilot decisions over the word and the look-ahead words
-  view_t                                           view_in;
-  view_t [  LOOK:0]                                view_pipe;
   view_t [  LOOK:0]                                window;
   logic                                            valid_decide;
   logic  [LOOK-1:0]                                window_cut;
@@ -303,24 +496,6 @@ module trg_slip
   logic  [     1:0][     NSLOT:0][       1:0]      offset_before;
   logic  [     1:0][     NSLOT:0][       1:0]      offset_after;
   logic  [     1:0][   NSLOT-1:0]                  accept;
-
-  assign view_in = '{
-          restart: head.restart,
-          cut: head.cut,
-          blind: head.blind,
-          npilot: head.npilot,
-          cand: cand,
-          pass: pass,
-          lead: lead,
-          trail: trail
-      };
-
-  // the decisions read registered views only, so the newest look-ahead word
-  // has no combinational path from the scans into them
-  always_ff @(posedge clk) begin
-    view_pipe[0] <= view_in;
-    for (int stage = 1; stage <= LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
-  end
 
   for (genvar ahead = 0; ahead <= LOOK; ahead++) begin : g_window
     assign window[ahead] = view_pipe[LOOK-ahead];
@@ -361,91 +536,12 @@ module trg_slip
         .cand         (window_cand[pol]),
         .pass         (window_pass[pol]),
         .lead         (window_lead[pol]),
-        .trail        (window[0].trail[pol]),
+        .trail        (trail_hold[pol]),
         .offset_before(offset_before[pol]),
         .offset_after (offset_after[pol]),
         .accept       (accept[pol])
     );
   end
-
-  // per-lane results wait for the decisions
-  hold_t                       hold_in;
-  hold_t                       hold;
-  logic  [1:0][LANES-1:0][2:0] lane_in;
-  logic  [1:0][LANES-1:0][2:0] lane_hold;
-
-  assign hold_in = '{
-          blind: head.blind,
-          base: base,
-          early: early,
-          has: head.has,
-          pos: head.pos,
-          rank: head.rank
-      };
-
-  always_comb begin
-    for (int pol = 0; pol < 2; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_in[pol][lane] = {after[pol][lane], turn_sum[pol][lane]};
-      end
-    end
-  end
-
-  trg_delay #(
-      .W    ($bits(hold_t)),
-      .DEPTH(LOOK + 1)
-  ) u_hold (
-      .clk (clk),
-      .din (hold_in),
-      .dout(hold)
-  );
-
-  trg_delay #(
-      .W    (2 * LANES * 3),
-      .DEPTH(LOOK + 1)
-  ) u_lane_hold (
-      .clk (clk),
-      .din (lane_in),
-      .dout(lane_hold)
-  );
-
-  // symbols corrected per slot, counted a stage later to keep the adders off the carry path
-  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] span_lane;
-  logic [1:0][  NSLOT-1:0][ LANE_W-1:0] span_index;
-  logic [1:0][COUNT_W-1:0]              span_open;
-  logic [1:0]                           span_early;
-  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count_next;
-  logic [1:0][  NSLOT-1:0][COUNT_W-1:0] count;
-
-  always_ff @(posedge clk) begin
-    span_lane  <= slot_lane;
-    span_index <= slot_index;
-    span_open  <= open_count;
-    span_early <= early;
-  end
-
-  always_comb begin
-    for (int pol = 0; pol < 2; pol++) begin
-      for (int slot = 0; slot < NSLOT; slot++) begin
-        count_next[pol][slot] = COUNT_W'(SUM_W'(span_lane[pol][slot]) + SUM_W'(1) -
-                                         SUM_W'(span_index[pol][slot]));
-      end
-
-      // the first segment reaches back into the words before when its largest step lies there
-      if (span_early[pol]) begin
-        count_next[pol][0] = COUNT_W'(SUM_W'(span_lane[pol][0]) + SUM_W'(1) + SUM_W'(span_open[pol]));
-      end
-    end
-  end
-
-  trg_delay #(
-      .W    (2 * NSLOT * COUNT_W),
-      .DEPTH(LOOK)
-  ) u_count_hold (
-      .clk (clk),
-      .din (count_next),
-      .dout(count)
-  );
 
   // quadrants
   logic [1:0][NGROUP-1:0][1:0] before_here;
@@ -488,7 +584,6 @@ module trg_slip
       ) u_quad (
           .clk        (clk),
           .blind      (hold.blind),
-          .base       (hold.base[pol]),
           .early      (hold.early[pol]),
           .first      (hold.rank[group] == '0),
           .has_pilot  (hold.has[group]),

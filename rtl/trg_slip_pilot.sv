@@ -2,106 +2,78 @@ module trg_slip_pilot
   import trg_pkg::*;
   import trg_slip_pkg::*;
 #(
-    parameter  int LANES    = 256,
-    localparam int NSLOT    = nslot(LANES),
-    localparam int NGROUP   = (LANES < 16) ? 1 : LANES / 16,
-    localparam int NPILOT_W = $clog2(NSLOT + 1)
+    parameter  int LANES  = 256,
+    localparam int NSLOT  = nslot(LANES),
+    localparam int NGROUP = (LANES < 16) ? 1 : LANES / 16
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            valid,
-    input  logic                            restart,
-    input  logic                            cut,
-    input  logic                            last_pilot,
-    input  logic [NPILOT_W-1:0]             npilot,
-    input  logic [   MAG_W-1:0]             floor,
-    input  logic [   NSLOT-1:0][NGROUP-1:0] pick,
-    input  logic [   NSLOT-1:0][       1:0] pquad,
-    input  logic [   NSLOT-1:0][       1:0] pval,
-    input  logic [   NSLOT-1:0][ MAG_W-1:0] pmag,
-    input  logic [  NGROUP-1:0][LANE_W-1:0] group_lane,
-    input  logic [  NGROUP-1:0][       1:0] group_turn,
-    input  logic [  NGROUP-1:0][STEP_W-1:0] group_value,
-    input  logic [  NGROUP-1:0][LANE_W-1:0] group_index,
-    input  logic [  STEP_W-1:0]             last_value,
-    input  logic [  LANE_W-1:0]             last_index,
-    input  logic [         1:0]             turn_word,
-    output logic [         1:0]             base,
-    output logic [   NSLOT-1:0][       1:0] cand,
-    output logic [   NSLOT-1:0]             pass,
-    output logic [   NSLOT-1:0][LANE_W-1:0] slot_lane,
-    output logic [   NSLOT-1:0][LANE_W-1:0] slot_index,
-    output logic [ COUNT_W-1:0]             open_count,
-    output logic [  STEP_W-1:0]             lead,
-    output logic                            early,
-    output logic [  STEP_W-1:0]             trail
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          valid,
+    input  logic                          restart,
+    input  logic [ MAG_W-1:0]             floor,
+    input  logic [ NSLOT-1:0][NGROUP-1:0] pick,
+    input  logic [ NSLOT-1:0][       1:0] pquad,
+    input  logic [ NSLOT-1:0][       1:0] pval,
+    input  logic [ NSLOT-1:0][ MAG_W-1:0] pmag,
+    input  logic [NGROUP-1:0][       1:0] group_turn,
+    input  logic [NGROUP-1:0][       1:0] turn_carry,
+    input  logic [NGROUP-1:0]             lead_group,
+    input  logic [NGROUP-1:0][STEP_W-1:0] group_front,
+    input  logic [       1:0]             turn_word,
+    output logic [       1:0]             base,
+    output logic [ NSLOT-1:0][       1:0] cand,
+    output logic [ NSLOT-1:0]             pass,
+    output logic [STEP_W-1:0]             lead
 );
-  localparam int SUM_W = $clog2(LANES + 128) + 1;
+  localparam int LEVELS = $clog2(NGROUP);
 
-  logic [        1:0]             turn_context;
-  logic [ STEP_W-1:0]             peak_context;
-  logic [COUNT_W-1:0]             count_context;
-  logic [ STEP_W-1:0]             open_peak;
-  logic [  NSLOT-1:0][       1:0] slot_turn;
-  logic [  NSLOT-1:0][STEP_W-1:0] slot_value;
-  logic [COUNT_W-1:0]             last_count;
-  logic [COUNT_W-1:0]             trail_count;
-  logic [        1:0]             turn_end;
+  logic [      1:0]                         turn_context;
+  logic [NSLOT-1:0][       1:0]             slot_turn;
+  logic [      1:0]                         turn_end;
+  logic [ LEVELS:0][NGROUP-1:0][STEP_W-1:0] lead_level;
 
-  assign base       = restart ? 2'd0 : turn_context;
-  assign open_peak  = restart ? '0 : peak_context;
-  assign open_count = restart ? '0 : count_context;
+  assign base = restart ? 2'd0 : turn_context;
 
   // pilot slots and their candidates
   always_comb begin
     for (int slot = 0; slot < NSLOT; slot++) begin
-      slot_lane[slot]  = '0;
-      slot_turn[slot]  = '0;
-      slot_value[slot] = '0;
-      slot_index[slot] = '0;
+      slot_turn[slot] = '0;
       for (int group = 0; group < NGROUP; group++) begin
-        if (pick[slot][group]) begin
-          slot_lane[slot] |= group_lane[group];
-          slot_turn[slot] |= group_turn[group];
-          slot_value[slot] |= group_value[group];
-          slot_index[slot] |= group_index[group];
-        end
+        if (pick[slot][group]) slot_turn[slot] |= group_turn[group] + turn_carry[group];
       end
       cand[slot] = pquad[slot] - code_quadrant(pval[slot]) - base - slot_turn[slot];
       pass[slot] = pmag[slot] >= floor;
     end
-
-    lead  = (npilot != '0) ? slot_value[0] : last_value;
-    early = lead <= open_peak;
   end
 
-  // open segment at the end of the word
+  // largest step up to the first pilot, or over the whole word
+  // the tree keeps no index because only the value is compared later
   always_comb begin
-    last_count = COUNT_W'(SUM_W'(LANES) - SUM_W'(last_index));
-    if (npilot != '0) begin
-      trail = last_pilot ? '0 : last_value;
-      trail_count = last_pilot ? '0 : last_count;
-    end else if (early) begin
-      trail = open_peak;
-      trail_count = COUNT_W'(SUM_W'(open_count) + SUM_W'(LANES));
-    end else begin
-      trail = last_value;
-      trail_count = last_count;
+    lead_level = '0;
+    for (int group = 0; group < NGROUP; group++) begin
+      lead_level[0][group] = lead_group[group] ? group_front[group] : '0;
     end
-    if (cut) trail_count = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int group = 0; group < (NGROUP >> (level + 1)); group++) begin
+        if (lead_level[level][2*group+1] > lead_level[level][2*group]) begin
+          lead_level[level+1][group] = lead_level[level][2*group+1];
+        end else begin
+          lead_level[level+1][group] = lead_level[level][2*group];
+        end
+      end
+    end
+    lead = lead_level[LEVELS][0];
+  end
 
+  always_comb begin
     turn_end = base + turn_word;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn_context  <= '0;
-      peak_context  <= '0;
-      count_context <= '0;
+      turn_context <= '0;
     end else if (valid) begin
-      turn_context  <= turn_end;
-      peak_context  <= trail;
-      count_context <= trail_count;
+      turn_context <= turn_end;
     end
   end
 endmodule

@@ -4,7 +4,6 @@ module trg_slip_quad #(
 ) (
     input  logic                  clk,
     input  logic                  blind,
-    input  logic [      1:0]      base,
     input  logic                  early,
     input  logic                  first,
     input  logic                  has_pilot,
@@ -29,7 +28,7 @@ module trg_slip_quad #(
       late[lane] = after[lane] | (first & ~past[lane] & early);
       if (past[lane]) offset[lane] = late[lane] ? after_next : before_next;
       else offset[lane] = late[lane] ? after_here : before_here;
-      quad_next[lane] = blind ? base + turn_sum[lane] + offset[lane] : 2'd0;
+      quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
     end
   end
 
