@@ -600,22 +600,33 @@ module trg_slip
   end
 
   // slip flags and counts
-  logic [1:0]               slip_next;
-  logic [1:0][NCOUNT_W-1:0] slip_count_next;
-  logic [1:0][  CORR_W-1:0] corr_count_next;
-  logic [1:0]               slip_flag;
-  logic [1:0][NCOUNT_W-1:0] slip_count;
-  logic [1:0][  CORR_W-1:0] corr_count;
+  localparam int SLOT_LEVELS = $clog2(NSLOT);
 
+  logic [1:0]                                       slip_next;
+  logic [1:0][ NCOUNT_W-1:0]                        slip_count_next;
+  logic [1:0][SLOT_LEVELS:0][NSLOT-1:0][CORR_W-1:0] corr_level;
+  logic [1:0][   CORR_W-1:0]                        corr_count_next;
+  logic [1:0]                                       slip_flag;
+  logic [1:0][ NCOUNT_W-1:0]                        slip_count;
+  logic [1:0][   CORR_W-1:0]                        corr_count;
+
+  // the corrected symbols are summed as a tree because the accept flags come late
   always_comb begin
+    corr_level = '0;
     for (int pol = 0; pol < 2; pol++) begin
       slip_next[pol] = |accept[pol];
       slip_count_next[pol] = '0;
-      corr_count_next[pol] = '0;
       for (int slot = 0; slot < NSLOT; slot++) begin
         slip_count_next[pol] += NCOUNT_W'(accept[pol][slot]);
-        if (accept[pol][slot]) corr_count_next[pol] += CORR_W'(count[pol][slot]);
+        if (accept[pol][slot]) corr_level[pol][0][slot] = CORR_W'(count[pol][slot]);
       end
+      for (int level = 0; level < SLOT_LEVELS; level++) begin
+        for (int slot = 0; slot < (NSLOT >> (level + 1)); slot++) begin
+          corr_level[pol][level+1][slot] = corr_level[pol][level][2*slot] +
+              corr_level[pol][level][2*slot+1];
+        end
+      end
+      corr_count_next[pol] = corr_level[pol][SLOT_LEVELS][0];
     end
   end
 
