@@ -156,9 +156,8 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_slip and
-trg_comp rows ran with ``SYN_CORES=3`` beside other work, the others with
-``SYN_CORES=2``.
+step together, and peak memory the larger of the two. The trg_comp row ran
+with ``SYN_CORES=3`` beside other work, the others with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -213,12 +212,12 @@ trg_comp rows ran with ``SYN_CORES=3`` beside other work, the others with
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - 304,721
-     - 1,190
-     - 33,622
-     - -192.0
-     - 0:13:37
-     - 1,567 MB
+     - not run
+     -
+     -
+     -
+     -
+     -
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - 2,348,314
@@ -239,12 +238,7 @@ trg_comp rows ran with ``SYN_CORES=3`` beside other work, the others with
 
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
-lane and polarization. trg_slip misses it with a total negative slack of
--7,225 ps. Its worst path starts at the peak register of a step group, runs
-through the cross-group carry of the peak and the scan of the last group, and
-ends at the peak context register of the pilot stage. The cross-group carry
-is a chain over the 16 groups and needs a shorter form or a register stage of
-its own (known issue). Total negative slack is zero in trg_ingress,
+lane and polarization. Total negative slack is zero in trg_ingress,
 trg_pilot_est, trg_fo_track and trg_csr. The worst paths are these:
 
 .. list-table::
@@ -333,48 +327,65 @@ rounding is a 10-bit addition.
 trg_slip
 ~~~~~~~~
 
-The lane logic of trg_slip is built from three 16-lane group modules:
+The lane logic of trg_slip is built from four 16-lane group modules:
 ``trg_slip_step`` (fine index steps and the scans within the group),
-``trg_slip_scan`` (the group's scans joined with the carries from the other
-groups) and ``trg_slip_quad`` (the quadrant of each lane). Every instance of
-a group module has the same parameters. The index of the group's first lane
-is an input port, tied to a constant by the parent, so synthesis with
-``SYNTH_HIERARCHICAL`` maps each group module once at any lane count.
+``trg_slip_front`` (the count and step of the group's pilot lane and the
+largest step before it), ``trg_slip_scan`` (the group's scans joined with
+the carries from the other groups) and ``trg_slip_quad`` (the quadrant of
+each lane). Every instance of a group module has the same parameters. The
+index of the group's first lane is an input port, tied to a constant by the
+parent, so synthesis with ``SYNTH_HIERARCHICAL`` maps each group module once
+at any lane count.
 
-The logic that spans the word stays in ``trg_slip`` itself. Its depth grows
-with the lane count, and at LANES = 16, where the word is a single group, it
-is at its shallowest.
+The logic that spans the word is in ``trg_slip`` and in its word modules
+``trg_slip_carry`` (carries across the groups), ``trg_slip_pilot``
+(candidates and the lead of each word), ``trg_slip_open`` (the open segment
+at the end of the word) and ``trg_slip_decide``. No clock holds both a
+reduction across the groups and a scan across the lanes of a group. The
+carries are registered per group at the end of stage 2, together with a copy
+of the lane steps, and the scans join them in stage 3. The stages are counted
+from the fine index (``st_fine``), and stage 3 + LOOK ends at ``st_quad``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 30 60
+   :widths: 10 40 50
 
    * - Stage
      - Registers at the end
      - Logic that spans the word at LANES = 256
    * - 1
-     - Fine index steps and the scans within each group
-     - None
+     - Scans within each group (``turn``, ``peak``, ``tail``), pilot ranks
+       and word fields (``head``)
+     - Rank of each group's pilot, a prefix count over the 16 groups
    * - 2
-     - Pilot views, lane results, segment context
-     - Carries across the 16 groups (four levels of the prefix), their
-       fan-out to every lane of the group, and the pilot selection among the
-       groups
-   * - 3 to 2 + LOOK
-     - Look-ahead views, and in stage 3 the symbols corrected per pilot
-       slot
+     - Carries of each group and the lane steps (``scan_*``), pilot views
+       (``view_pipe``), quarter-turn context
+     - Carries across the 16 groups (four levels of the prefix), the
+       quarter-turn prefix of the candidates, and the lead as a four-level
+       maximum over the groups
+   * - 3
+     - Lane results, open-segment context, corrected symbols per pilot
+       slot, and the pilot views one clock later
+     - Step location of each pilot slot, selected among the 16 groups
+   * - 4 to 2 + LOOK
+     - Look-ahead views
      - None
    * - 3 + LOOK
      - Quadrants, slip flags and counts
      - Decisions over the 8 pilot slots, the fan-out of the decided offsets
-       to the 16 quadrant groups, and the sum of the corrected symbols
+       to the 16 quadrant groups, and the sum of the corrected symbols as a
+       three-level tree
 
-The symbols that a slip at each pilot would correct are counted from the
-slot's lane and step location in stage 3, so that the subtraction does not
-follow the carries and the pilot selection in stage 2.
-
-LOOK is one word at LANES = 256. At that size stage 2 misses the clock on the
-cross-group carry (see the results at LANES = 256).
+The decision of a word reads the view of the newest look-ahead word as soon
+as that view is registered, at the end of stage 2. The lead of that word
+(its largest step up to its first pilot) therefore cannot wait for the
+registered carries. It is formed in stage 2 as the largest of the group
+fronts that lie up to the first pilot, without the index, because the
+decision compares only its value. The step location, the open segment and
+the corrected-symbol counts need the index and are formed in stage 3, which
+the word spends waiting for its look-ahead. Registering the carries thus adds
+no clock to the latency. LOOK is one word at LANES = 256, where stage 3 + LOOK
+is stage 4.
 
 trg_bps
 -------
@@ -592,6 +603,9 @@ The following were not run, so no figure above stands for them:
 
 - ``make synth`` for trg_interp on the current RTL, at any lane count, so
   its estimate position match and interval selection have no timing figure.
+- ``make synth`` for trg_slip on the current RTL, in which the carries
+  across the groups are registered before the scans, so the unit has no
+  figure at LANES = 256.
 - ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
   ``trg_bps_window``, so the unit has no flow figure and no slack. From the
   lane figure the unit is above 3 million cells at LANES = 256, beyond the
