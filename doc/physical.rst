@@ -156,8 +156,9 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_comp row ran
-with ``SYN_CORES=3`` beside other work, the others with ``SYN_CORES=2``.
+step together, and peak memory the larger of the two. The trg_slip row ran
+with ``SYN_CORES=6`` and the trg_comp row with ``SYN_CORES=3``, both beside
+other work, and the others with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -212,12 +213,12 @@ with ``SYN_CORES=3`` beside other work, the others with ``SYN_CORES=2``.
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 306,580
+     - 1,198
+     - 35,806
+     - 259.4
+     - 0:08:10
+     - 1,550 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - 2,348,314
@@ -239,7 +240,7 @@ with ``SYN_CORES=3`` beside other work, the others with ``SYN_CORES=2``.
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
 lane and polarization. Total negative slack is zero in trg_ingress,
-trg_pilot_est, trg_fo_track and trg_csr. The worst paths are these:
+trg_pilot_est, trg_fo_track, trg_slip and trg_csr. The worst paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +259,10 @@ trg_pilot_est, trg_fo_track and trg_csr. The worst paths are these:
    * - trg_fo_track
      - ``in_q``
      - ``pending`` (``trg_fo_loop``)
+   * - trg_slip
+     - ``head``, a pilot flag of the word
+     - ``view_pipe``, the lead of the word, through the pilot lane selection
+       of a group front and the maximum over the 16 groups
    * - trg_csr
      - ``close_shift`` (``trg_csr_lock``)
      - ``live`` (``trg_csr``), the counters
@@ -603,9 +608,6 @@ The following were not run, so no figure above stands for them:
 
 - ``make synth`` for trg_interp on the current RTL, at any lane count, so
   its estimate position match and interval selection have no timing figure.
-- ``make synth`` for trg_slip on the current RTL, in which the carries
-  across the groups are registered before the scans, so the unit has no
-  figure at LANES = 256.
 - ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
   ``trg_bps_window``, so the unit has no flow figure and no slack. From the
   lane figure the unit is above 3 million cells at LANES = 256, beyond the
