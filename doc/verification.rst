@@ -50,7 +50,7 @@ Running
      - RSNR at BER 1e-2 for DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6
        symbols per SNR point.
    * - ``make test-unit``
-     - The unit testbenches of trg_bps and trg_slip at LANES = 16 and 4.
+     - The unit testbenches of trg_bps and trg_slip at LANES = 64, 16 and 4.
    * - ``make perf``
      - The performance figures on the RTL over 10^6 payload symbols per
        point: RSNR cost, quantization loss, AWGN penalty per format and mode,
@@ -150,21 +150,26 @@ line it used. A row leaves the table only when its text is gone, and new
 rows take numbers above the highest. M42, M45 and M46 are absent because
 their lines no longer exist in trg_bps.
 
-``make mutants`` runs in three steps:
+``make mutants`` builds and runs its models as targets of one make under one
+job server (``MUTANT_JOBS`` wide) in three steps:
 
-1. Every test named by a row runs on an unmutated copy. A test that fails
-   there kills nothing, and its row is reported as a survivor.
-2. Rows of one lane count whose line is a statement, an ``if`` condition or
-   a continuous assignment share one model. Its copy holds each such fault
-   behind a compare of the package variable ``trg_mutant_pkg::active`` with
-   the row number, set by the plusarg ``+MUTANT=n``, and must pass every
-   test with ``+MUTANT=0``. A line that the copy does not lint with goes
-   back to a model of its own.
-3. Each row then runs its test, on the shared model with its own number or
-   on a model of its own (a parameter override, a structure field or one
-   line of a longer expression cannot be selected at run time). Rows with
-   the status ``equivalent`` are proved instead by eqy against the
-   unmutated tree.
+1. Rows of one lane count whose fault can be selected at run time share one
+   model. Its copy holds each such fault behind a compare of the package
+   variable ``trg_mutant_pkg::active`` with the row number, set by the
+   plusarg ``+MUTANT=n``. A statement, an ``if`` condition, a continuous
+   assignment and a field of an assignment pattern can be selected. Where
+   the faulty line is one line of a longer statement (M24, M33), the whole
+   statement is selected and written on its first line. A line that the
+   copy does not lint with, a parameter override (M20) and the only row of
+   its lane count (M17) are built as models of their own.
+2. Every test named by a row runs on an unmutated copy and on each shared
+   copy with ``+MUTANT=0``. A test that fails on the unmutated copy kills
+   nothing, and its rows are reported as survivors. A row whose shared copy
+   fails its test while the unmutated copy passes it runs again afterwards
+   on a model of its own.
+3. Each row runs its test, on the shared model with its own number or on
+   its own model. Rows with the status ``equivalent`` are proved instead by
+   eqy against the unmutated tree.
 
 A mutant counts as killed only when its test reports a failure, which
 includes the cycle watchdog of the testbench and every assertion. A build
@@ -194,15 +199,40 @@ waived, and the run fails when more are.
        requests outside that range. The same configuration also passes at
        LANES = 256, run outside ``make mutants``.
 
-Every build and run of the step is a target of one make under one job
-server (``MUTANT_JOBS`` wide), largest models first. The unmutated
+The eqy proofs start first. The proof of M15 is split by eqy into about 200
+partitions, which take their turns from the same job server as the model
+builds. A model of its own is built after the unmutated model of its lane
+count and takes from the compiler cache every object that the fault leaves
+unchanged. Verilator includes every class header in every generated file,
+so a fault that changes a class header, such as the delay depth of M20,
+recompiles the whole model. The unmutated
 LANES = 16 model is built from the same sources and flags as the regression
-model of ``make test``, so after that target it comes from the compiler
-cache. The cache helps a mutant with a model of its own only when the fault
-leaves every class header unchanged, because Verilator includes every class
-header in every generated file. From the compiler cache every row but M15
-runs in 228 s, and the single-threaded eqy proof of M15 takes about
-20 minutes.
+model of ``make test``, so after that target it comes from the cache.
+
+A model that does not build fails each of its rows as a build error. Its
+build log is kept in ``build/mutants/logs`` when the work copies are removed
+at the end of the step, and its last lines are printed under the verdict.
+The test log of a row that crashes or times out is kept there as well.
+
+``make mutants`` with ``MUTANT_JOBS=4 DV_BUILD_JOBS=2``, started from an
+empty build folder and compiler cache on the current RTL, gave the figures
+below on 8 cores shared with other jobs (load average about 20). The 40
+rows with a test were killed, M15 was proved equivalent, and M09 and M11
+were waived. The 2-core figure is the CPU time divided by two. No single job
+sets a longer floor, because the longest eqy partition took 442 s.
+
+.. list-table:: Cost of ``make mutants``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Wall time, 8 shared cores
+     - 2,241 s
+   * - CPU time, user and system
+     - 3,850 s
+   * - Estimated wall time, 2 cores (``MUTANT_JOBS=2``)
+     - about 32 minutes
 
 Test plan
 ---------
@@ -338,35 +368,205 @@ Unit testbenches
 ----------------
 
 The unit testbenches drive trg_bps and trg_slip through their own ports at
-LANES = 16 and 4. Expected values come from the model's own BPS and slip
+LANES = 64, 16 and 4. Expected values come from the model's own BPS and slip
 functions, fed through a small DPI layer with what the bench drives. The BPS
 bench checks the fine index of every lane and the quadrant of every pilot
 over all 144 combinations of format, phases, span, averaging, window and
 joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
-magnitudes at and around the floor.
+magnitudes at and around the floor. It checks the quadrant of every lane and
+the slip flags of every word, and the slip and corrected-symbol counts of
+every word with a slip event.
+
+LANES = 64 is the smallest lane count at which trg_bps splits a word into
+leading groups, which the windows of the previous word reach into, and later
+groups. It is also the smallest at which a word holds two pilot slots (at
+S = 32), so that trg_slip adds the corrected symbols of more than one slot.
+Two directed tests aim at these structures and run at every lane count:
+
+* ``groups`` makes every 16-lane group of a word either flat (all symbols
+  zero, which ties every test phase) or turned by a phase of its own, and
+  leaves 30 % of the clocks empty. A flat symbol then takes its decision only
+  from the groups and words its sum can see. The run fails unless some flat
+  symbols were decided away from the first test phase.
+* ``slots`` places one slip in the segment of each pilot of a word with even
+  odds, on the segment's first symbol, on the pilot itself or in between.
+  A random quadrant replaces the reported one at 1 % of the pilots and the
+  magnitude falls below the floor at 5 %, so that most slips are accepted.
+  The run fails unless a slip was accepted, and at LANES = 64 unless one was
+  accepted at slot 1.
+
+Two consecutive pilots never both accept a slip, because the first needs the
+candidate of the second to equal its own and the second needs it to differ.
+At LANES = 64 the slip count of a word is therefore at most 1 per
+polarization, and counts of 2 or more are reached only from LANES = 128.
+
+.. list-table:: Unit runs and words per run
+   :header-rows: 1
+
+   * - Bench
+     - LANES
+     - Runs
+   * - trg_bps
+     - 64
+     - random 3,000, ties 400, pilots 400, short 800, gaps 1,000,
+       groups 1,500
+   * - trg_bps
+     - 16
+     - random 8,000 (two seeds), ties 800, pilots 800, short 1,500,
+       gaps 2,000, groups 2,000
+   * - trg_bps
+     - 4
+     - random 16,000, ties 1,600, pilots 1,600, short 3,000, groups 4,000
+   * - trg_slip
+     - 64
+     - random 6,000, sweep 4,000, floor 3,000, gaps 3,000, short 2,000,
+       slots 4,000
+   * - trg_slip
+     - 16
+     - random 6,000, sweep 4,000, floor 3,000, gaps 3,000, short 2,000,
+       slots 3,000
+   * - trg_slip
+     - 4
+     - random 12,000, sweep 8,000, floor 6,000, slots 6,000
+
+The cost of the LANES = 64 benches was measured with ``make test-unit
+UNIT_JOBS=4 DV_BUILD_JOBS=4`` on the shared 8-core machine at a load of 15
+to 30, on the RTL before the cross-group carry of trg_slip was pipelined.
+The models were built one at a time, the LANES = 64 benches without a
+compiler-cache hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Build of the trg_bps bench, LANES = 64 (211 MB of C++)
+     - 18 min 54 s
+     - 2.15 GB
+   * - Build of the trg_slip bench, LANES = 64
+     - 8 min 8 s
+     - 0.32 GB
+   * - Build of the four benches at LANES = 16 and 4
+     - 6 min 15 s
+     - 0.58 GB
+   * - The 12 runs at LANES = 64
+     - 10 s
+     -
+   * - The 22 runs at LANES = 16 and 4
+     - 5 s
+     -
+   * - All 34 runs
+     - 11 to 14 s
+     -
+
+The build of the trg_bps bench at LANES = 64 is most of what the unit step
+adds to CI.
 
 Gate-level simulation
 ---------------------
 
 ``make gate`` synthesizes the whole top at LANES = 4, the smallest lane count
-of the design, and runs the netlist in two simulators. It is not part of CI,
+of the design, and runs the netlist in two benches. It is not part of CI,
 because it needs the OpenROAD flow scripts with the ASAP7 platform and takes
 far longer than the CI budget.
 
 Synthesis is the flow's synthesis step with ``syn/config.mk`` and
 ``SYN_FLOW_ARGS``, as ``make synth`` runs a unit, but with ``trg_top`` as the
 top, whose ports are already flat. ``SYN_LAUNCH`` and ``SYN_CORES`` apply as
-there. The hierarchical netlist is simulated as the flow writes it, with only
-its top renamed to ``trg_top_gate``. It is not flattened, since neither
-simulator needs a flat netlist. Icarus reads the
-platform's cell models, in which every flip-flop starts at X. Verilator cannot
-read their UDP tables, so it gets the combinational models with the tables
-removed and ``dv/gate/DFFHQx4_ASAP7_75t_R.v`` for the one flip-flop that
-synthesis maps to. A netlist that uses another sequential cell therefore
-fails to build in Verilator. Netlists, logs and the flow's work area stay in
-``$(BUILD)/gate``.
+there. The top of the hierarchical netlist is renamed to ``trg_top_gate``.
+Netlists, vectors, logs and the flow's work area stay in ``$(BUILD)/gate``.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+The test on the netlist replays vectors written by the C model, so its bench
+needs no DPI. ``dv/gate/trg_gate_vectors.c`` is linked with the model and the
+channel. For one configuration and seed it writes the stimulus of every clock
+(both resets, the APB signals, ``in_valid``, ``in_sof`` and ``in_data``) to
+``stimulus.txt``, feeds the same edges to the bit-true model, and writes each
+output word of the model with the cycle in which it is due to
+``expected.txt``. The stimulus holds both resets low for four clocks, writes
+BPS, LOOP, LOOP_INIT, SLIP, LOCK, MODE, LFSR_TAPS, SEED_X and SEED_Y, requests
+a commit, and holds the first superframe start until the jump tables are
+ready. The words follow with random gaps. Idle clocks carry changing data and
+a random ``in_sof``, which the block must ignore. STATUS is read every 16
+clocks alongside the traffic, and after the drain a snapshot is taken and
+STATUS, FREQ, the six counters and both power registers are read. The vectors
+are written at run time and are not committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value (``GATE_SEED``, ``GATE_VECTOR_ARGS``)
+   * - Seed
+     - 107
+   * - Modes
+     - 16QAM, blind BPS with pilot slip correction, 16 phases, block
+       averaging over 16 symbols, joint, no pilot averaging across the
+       polarizations, S = 32, offset 0, as in
+       ``bps_16qam_blind_16_block16_joint``
+   * - Channel
+     - 18 dB SNR, 1 MHz linewidth, 20 MHz offset, and a quarter-turn phase
+       step at symbol 150
+   * - LOCK
+     - 0x00010123, windows of 8 pilot positions and runs of one, so that lock
+       is reached within the test
+   * - Traffic
+     - 96 words with 5% gaps, 348 clocks in all
+
+Of the 96 expected words, 12 carry pilot marks, 6 start a superframe, 32 are
+locked and 2 carry slip flags on both polarizations.
+
+``dv/gate/tb_gate_vectors.sv`` drives the inputs at the falling edge and
+samples the outputs a quarter period later. From the cycle after the first
+reset edge it checks in every cycle that:
+
+- ``out_valid`` is 0 or 1, and high exactly in the cycles in which expected
+  words are due;
+- each output word equals the next expected word in ``out_data``,
+  ``out_pilot``, ``out_sof``, ``out_lock`` and ``out_slip``;
+- ``out_sof``, ``out_lock``, ``out_slip`` and ``out_pilot`` are 0 while
+  ``out_valid`` is low;
+- every APB access completes in its access phase with ``pslverr`` low, and
+  every read returns the model's value.
+
+A run passes only when every expected word came out and no check failed.
+``dv/gate/trg_top_gate_rtl.sv`` gives the RTL top the netlist's module name,
+so the same bench and vectors also run on the RTL (``make gate-test-rtl``,
+Verilator).
+
+The platform's cell models cannot be used for this test. Verilator cannot
+read their UDP tables, and Icarus takes about a minute for each cycle with
+words in the pipeline. Yosys therefore reads the ASAP7 Liberty files (RVT,
+typical corner) with ``read_liberty -ignore_miss_func``, so that every cell
+becomes the logic function of its Liberty entry, clears the flow's
+keep-hierarchy marks, flattens the netlist and writes it as plain Verilog
+(``trg_top_plain.v``). The step fails if a cell without a function is left
+as a black box. Verilator builds the plain netlist with
+``--x-initial unique``, and the runs start every register at a random value
+(``+verilator+rand+reset+2``).
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/gate/tb_gate_reset.sv`` runs the hierarchical netlist in Icarus with the
+platform's cell models, in which every flip-flop starts at X. Both resets are
+held low for four cycles and released. From the first cycle after reset,
+``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
+``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench reads ID
+(and checks its value), STATUS and an unmapped address (and checks
+``pslverr``) from the first cycle after reset without wait states, then runs
+idle for the latency plus 16 cycles. ``+WORDS=n`` sends n words of known data
+before that. None are sent by default because of the speed of the cell
+models.
+
+Runs
+~~~~
 
 .. list-table::
    :header-rows: 1
@@ -374,37 +574,26 @@ fails to build in Verilator. Netlists, logs and the flow's work area stay in
 
    * - Run
      - Check
-   * - ``format_16qam``, ``bps_16qam_pb_16_slide16_pol``
-     - Tests of the top-level list on the netlist, in Verilator. The
-       testbench is that of ``make test``, with ``dv/gate/trg_top.sv`` in
-       place of the RTL top and without the checkers bound into the RTL.
-       Every output word is compared with the bit-true model.
-   * - ``gate_fault``
-     - The first test with ``+GATE_FAULT``, which inverts bit 0 of
-       ``out_data`` between the netlist and the testbench. It must fail.
+   * - ``gate_test``
+     - The vectors on the plain netlist (``make gate-test``).
+   * - ``gate_test_fault``
+     - The same with ``+GATE_FAULT``, which inverts bit 0 of ``out_data``
+       between the netlist and the checks. It must fail.
+   * - ``gate_rtl``, ``gate_rtl_fault``
+     - The same two runs on the RTL top (``make gate-test-rtl``).
    * - ``gate_reset``
-     - ``dv/gate/tb_gate_reset.sv`` in Icarus. Both resets are held low for
-       four cycles from X and released. From the first cycle after reset,
-       ``out_valid``, ``out_sof``, ``out_pilot``, ``out_lock``, ``out_slip``,
-       ``pready`` and ``pslverr`` must be 0 or 1 in every cycle. The bench
-       reads ID (and checks its value), STATUS and an unmapped address (and
-       checks ``pslverr``) from the first cycle after reset without wait
-       states, then runs idle for the latency plus 16 cycles. ``+WORDS=n``
-       sends n words of known data before that. A cycle with words in the
-       pipeline takes about a minute in Icarus at LANES = 4, so by default
-       none are sent.
+     - Reset from X (``make gate-reset``).
    * - ``gate_no_reset``
-     - The same bench with ``+NO_RESET``, which never asserts either reset.
+     - The reset bench with ``+NO_RESET``, which never asserts either reset.
        It must fail.
 
-``make gate`` runs ``make gate-test`` (Verilator) and ``make gate-reset``
-(Icarus). Each fails unless its real runs pass and its planted run reports its
-own failure. ``GATE_TESTS`` takes other labels of the top-level list in the
-form of ``dv/dv.mk``.
+``make gate`` runs ``make gate-test`` and ``make gate-reset``. Each target
+fails unless its real run passes and its planted run reports its own failure.
 
-The runs below were made on a netlist of the RTL before the area changes of
-trg_bps, trg_interp, trg_comp and trg_slip. Times are wall clock on a shared
-machine.
+Times below are wall clock on a shared machine. The netlist rows were
+measured on a netlist of the RTL before the area changes of trg_bps,
+trg_interp, trg_comp and trg_slip. ``make gate-test-rtl`` was run on the RTL
+of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -422,10 +611,13 @@ machine.
        26 minutes.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
+   * - ``make gate-test-rtl``
+     - Passes. All 96 words match, and 18 reads and 11 writes complete as
+       expected. The Verilator build takes 383 s at a peak of 0.5 GB, and
+       each run 0.1 s. ``gate_rtl_fault`` fails as planted, with all 96
+       words wrong.
    * - ``make gate-test``
-     - No result. The Verilator build of the netlist did not finish within
-       77 minutes (6.2 GB), so neither test on the netlist nor
-       ``gate_fault`` has run.
+     - Not run. No netlist of this revision has been synthesized.
 
 Results
 -------
