@@ -100,9 +100,8 @@ First round
        clocks at LANES = 16). Slack at the
        slow corner before placement at LANES = 256 (``make synth``):
        trg_ingress +368 ps, trg_pilot_est +687 ps, trg_fo_track +797 ps,
-       trg_comp +445 ps, trg_csr +825 ps, and trg_slip -192 ps on its
-       cross-group carry (known issue). trg_interp and trg_bps were not
-       timed at LANES = 256.
+       trg_interp +348 ps, trg_slip +259 ps, trg_comp +445 ps (older RTL)
+       and trg_csr +825 ps. trg_bps has no flow timing at LANES = 256.
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.

@@ -156,9 +156,9 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_slip row ran
-with ``SYN_CORES=6`` and the trg_comp row with ``SYN_CORES=3``, both beside
-other work, and the others with ``SYN_CORES=2``.
+step together, and peak memory the larger of the two. The trg_interp and
+trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
+``SYN_CORES=3``, beside other work, and the others with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -197,12 +197,12 @@ other work, and the others with ``SYN_CORES=2``.
      - 917 MB
      - ``make synth SYN_UNITS=trg_fo_track``
    * - trg_interp
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 3,627,607
+     - 14,170
+     - 392,697
+     - 348.0
+     - 0:22:10
+     - 14,448 MB
      - ``make synth SYN_UNITS=trg_interp``
    * - trg_bps
      - not run
@@ -787,8 +787,9 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` for trg_interp on the current RTL, at any lane count, so
-  its estimate position match and interval selection have no timing figure.
+- ``make synth`` for trg_comp at LANES = 256 on the current RTL. Its row
+  above comes from the RTL before the three-product derotation and the
+  shorter hold.
 - ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
   ``trg_bps_window``, so the unit has no flow figure and no slack. From the
   lane figure the unit is above 3 million cells at LANES = 256, beyond the

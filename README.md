@@ -57,7 +57,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256` runs the main list at full size, with the labels sized for it) |
 | `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes; fails on a missed bin or under 90 % |
-| `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 16 and 4 |
+| `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 64, 16 and 4 |
 | `make formal` | SymbiYosys proofs at LANES = 4: delay lines, stream order, commit rule |
 | `make sim TEST=name SEED=n` | One test on the LANES = 16 model (`SIM_LANES` selects another) |
 | `make perf` | Performance figures on the RTL over 10^6 symbols per point, one table (`PERF_LANES`, `PERF_SELECT`) |
@@ -65,7 +65,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4) |
-| `make gate` | The top synthesized at LANES = 4: top-level tests on the netlist in Verilator (`make gate-test`) and reset from X in Icarus (`make gate-reset`), not in CI |
+| `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the flattened netlist in Verilator (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about two hours and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
@@ -77,9 +77,10 @@ because a full-size unit does not fit the layout machine.
 ## Measured results
 
 The simulation figures at LANES = 256, the code coverage and the gate-level
-figures were measured on the RTL before the area changes of trg_bps,
-trg_interp, trg_comp and trg_slip. Those changes are bit-exact with the C
-model at LANES = 16 and 4 (see known issues).
+reset figure were measured on the RTL before the area and timing changes of
+trg_bps, trg_interp, trg_comp and trg_slip. Those changes are bit-exact with
+the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
+16 and 4 (see known issues).
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -93,74 +94,74 @@ model at LANES = 16 and 4 (see known issues).
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss) (LANES = 256) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`) |
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_comp +445, trg_csr +825 ps; trg_slip -192 ps (miss); trg_interp and trg_bps not timed at 256 | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
-| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_slip 304,721, trg_comp 2,348,314 (about 4,590 per lane and polarization), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +348, trg_slip +259, trg_comp +445 (older RTL), trg_csr +825 ps; trg_bps not timed by the flow | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,627,607 (14,170 per lane), trg_slip 306,580, trg_comp 2,348,314 (older RTL), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
+| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 952 without the glue (miss): group 547 and window 274 in plain Yosys mappings, argmin 131 through the flow | `make synth SYN_UNITS=trg_bps_pick SYN_LANES=256`, Yosys runs in the physical design chapter |
+| RSNR cost in pilot-only mode, DP-16QAM, 100 kHz, S = 32, 0 ps/nm | at most 0.3 dB | 0.518 dB (miss), LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k` |
+| Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
-| Gate level, top at LANES = 4 from X | every control output known after reset | known in all 192 cycles after reset (675,857-cell netlist, Icarus). No test has run on the netlist (known issues) | `make gate-reset` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: known in all 192 cycles after reset (675,857-cell netlist of older RTL, Icarus). The vector test passes on the RTL top (96 words) and has not run on a netlist (known issues) | `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
 ## Known issues
 
 Every test label in `dv/known_failures.txt` is named below.
 
-- No LANES = 256 model of the current RTL has been built, so the figures at
-  that size come from the RTL before the area changes of trg_bps, trg_interp,
-  trg_comp and trg_slip and the group ports of trg_fo_track. Those changes
-  are bit-exact in `make test` and `make test-unit` at LANES = 16 and 4, but
-  the split of trg_bps into leading and later groups (LANES = 64 and above)
-  was run against the model only outside CI, and the trg_slip counts of the
-  later pilot slots of a word have not been simulated since they moved one
-  stage later.
-- The LANES = 256 model takes 2 h 9 min and 12.3 GB to build, over the aim
-  of 90 minutes, because Verilator writes the code of `trg_bps_lane` once
-  per instance. CI therefore runs the main list at LANES = 16, where the
-  loop tests sized for 256 are represented only by `loop16_reinit`,
-  `freq16_noise_s128` and `freq16_restart`.
-- trg_slip misses the clock at LANES = 256 by 192 ps
-  (`make synth SYN_UNITS=trg_slip`), because the cross-group carry of the
-  step peak is a chain over the 16 groups. The carry needs a shorter form or
-  a register stage of its own.
-- trg_interp and trg_bps have no `make synth` figure at LANES = 256.
-  trg_bps is above 3 million cells at that size, beyond what the flow times
-  in memory, and trg_interp has not been run on the current RTL.
-- trg_bps misses its area budget of about 200 cells per lane-phase (ceiling
-  400), because at the widths of the bit-true model the lane alone maps to
-  391 cells per lane-phase and the window module to 274. With
-  trg_interp_group at about 11,000 cells per lane and trg_comp at 2.35
-  million cells, the full-size block is far larger than its area budget.
-- Pilot-only mode misses the AWGN penalty of 0.3 dB in every format (0.53 to
-  0.65 dB), so `ber_awgn`, `awgn_qpsk_pilot`, `awgn_16qam_pilot`,
-  `awgn_64qam_pilot` and `awgn16_qpsk_pilot` fail. Blind 64QAM misses it at
-  LANES = 16 (0.496 dB in `make perf PERF_LANES=16`) but meets it at
-  LANES = 256 (0.117 dB).
-- `slip16_noise_block_130` fails because a false slip outlives three pilots.
-  Two adjacent wrong pilots confirmed it, and the next right pilot was
-  refused because its block ended with a fine-index jump of exactly pi/4,
-  which the unwrap does not count. The rule that no slip outlives the next
-  pilot therefore holds only where the pilots are right, and in blind mode
-  at 8 dB and 1 MHz turned segments outlive a pilot in every averaging mode.
-- `make pnr` has completed for trg_csr only, and the routing of
-  trg_pilot_est was finished by the flow's `finish` step after `make pnr`
-  stopped. The other units have not been placed.
-- `make gate` does not pass, because the Verilator build of the LANES = 4
-  netlist for `make gate-test` did not finish within 77 minutes, so no
-  top-level test has run on a netlist. `make gate-reset` passes on a
-  netlist synthesized from the RTL before the area changes.
+- The LANES = 256 simulation figures, the code coverage and the gate reset
+  figure come from RTL older than this revision, because the 256 model is
+  rebuilt only once the RTL has settled. The changes since are bit-exact in
+  `make test` (LANES = 16) and `make test-unit` (LANES = 64, 16 and 4).
+- `make build-256` takes 2 h 9 min and 12.3 GB, over its 90-minute aim,
+  because Verilator writes the code of `trg_bps_lane` once per instance.
+- trg_bps misses its area budget (about 952 cells per lane-phase before the
+  glue against a ceiling of 400), because the distance and sum widths of
+  the bit-true model leave the lane and window logic at about four times
+  the budget.
+- trg_bps has no `make synth` figure at LANES = 256, because the whole unit
+  (above 7 million cells) does not fit the machine and its group and window
+  runs have not finished.
+- trg_comp has no `make synth` figure at LANES = 256 for the current RTL,
+  because its run was not reached in this revision (the row comes from the
+  RTL before the three-product derotation).
+- trg_interp misses the clock at LANES = 4 by 138 ps (`make synth
+  SYN_UNITS=trg_interp SYN_LANES=4`), because the visibility of its 64
+  look-ahead words is a chain of one gate per word.
+- Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn`,
+  `awgn_qpsk_pilot`, `awgn_16qam_pilot`, `awgn_64qam_pilot`,
+  `awgn16_qpsk_pilot`) and the RSNR target (0.518 dB at LANES = 16),
+  because each estimate averages one pilot pair and the double-precision
+  model shows the same penalty (`make pilot-noise`).
+- Blind 64QAM misses the AWGN penalty at LANES = 16 (0.496 dB, measured on
+  older RTL) while meeting it at LANES = 256 (0.117 dB); the cause has not
+  been analysed.
+- `slip16_noise_block_130` fails, because two adjacent wrong pilots confirm
+  a false slip and the next right pilot is refused when its block ends with
+  a fine-index jump of exactly pi/4, so no slip outlives the next pilot
+  only where the pilots are right.
+- `make test DV_LANES=4` (not in CI) fails `throughput` and
+  `throughput_modes`, because they run fewer words than the 170-clock
+  latency at that size, and `slip_gap_s128` and `slip_gap_quarter`
+  (no lock within 25,600 words), whose cause has not been analysed.
+- The double-precision model floors its output where the block rounds to
+  8 bits, so the 64QAM quantization loss (about 0.1 dB) includes about
+  0.07 dB of that difference.
+- `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est's
+  routing comes from the flow's `finish` step after `make pnr` stopped),
+  because a layout takes one to two hours here and trg_interp (90,858
+  cells) and trg_comp (60,924 cells) exceed the routable size even at
+  LANES = 4.
+- `make gate-test` has not run on a netlist, because the flattened
+  LANES = 4 netlist (about 2 million gates) did not fit Verilator or Icarus
+  in the memory of this machine, and no netlist of the current RTL has been
+  synthesized.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
-  The simulation assertion `a_reinit_window` checks a wider window than the
-  proof harness assumes.
-- `.ci/run` has neither been timed on a 2-core machine nor run in full on
-  this revision. On 8 cores an earlier revision took 32 minutes
-  (`make test` 332 s, `make test-unit` 152 s, `make mutants` 1,419 s, most
-  of it the single-threaded eqy proof of M15), and the mutant step alone is
-  estimated at about 40 minutes on 2 cores.
-- `bps_commit` commits BPS settings only after gaps. Commits under unbroken
-  traffic are exercised by `bps_walk`.
+- `bps_commit` commits BPS settings only after gaps, so commits under
+  unbroken traffic rest on `bps_walk`.
 - Release 1.0 is not tagged, because `make pnr` and `make gate` have not
-  passed and trg_slip misses the clock at full size.
+  passed and trg_bps misses its area budget.
