@@ -413,6 +413,16 @@ distances, 14 bits along a group). The widths of the search itself
 (``BPS_RED_W``, ``BPS_COEF_SHIFT``, ``BPS_ERR_MAX``) are fixed by the
 bit-true model.
 
+The sums before each lane of a group take one stage. The 16 lanes are taken
+in four blocks of four, and a carry-save chain runs along each block, seeded
+with the carry-save sum of the blocks below it. Small trees form these seeds
+beside the chains, and every lane resolves its tap with one carry-propagate
+add. The group total, the deepest sum, passes nine carry-save rows, where a
+single chain along the group passes fifteen. The rows are written at 16
+bits, and synthesis removes the bits above the 14 that are kept. In the
+coarse netlist of ``trg_bps_group`` the widest adders, carry-save gates and
+registers of the sums are 14 bits wide.
+
 Runs of single modules
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -464,15 +474,18 @@ carry-propagate add of every window sum and the selection of the run taps.
 The lane alone is about twice the budget, so the budget is not met with the
 widths of the model (known issue).
 
-The glue of the unit was read the same way with ``--keep-hierarchy`` and
-the three group modules as black boxes. At LANES = 16 it maps to 108,884
-cells (6 minutes, 0.48 GB), 38,822 of them flip-flops, which hold the sums of
-three look-ahead words and of the context groups, each with its gating for
-visibility and restart. That is 213 cells per lane-phase at LANES = 16, where
-every group is a leading group. At LANES = 256 the held sums shrink to two
-leading groups and two context groups per word, and the glue is dominated by
-the word delay line (about 10 flip-flops per lane-phase, a count from the
-RTL).
+The glue of the unit was read the same way with ``--keep-hierarchy``, with
+the three group modules as black boxes (``--blackboxed-module``) and with
+``trg_bps`` as the top, so the delay lines of the unit are counted and the
+wrapper registers are not. At LANES = 16 it maps to 132,653 cells
+(23,118 um2), 46,923 of them flip-flops, in 4 min 49 s at 0.56 GB. That is
+259 cells per lane-phase at LANES = 16, where every group is a leading group
+and the sums of three look-ahead words are held with their gating for
+visibility and restart. At LANES = 256 the held sums shrink to two leading
+groups and two context groups per word, and the glue is dominated by the
+word delay line (about 10 flip-flops per lane-phase, a count from the RTL).
+The same run at LANES = 256 was stopped after 21 minutes, still in the
+coarse script at 0.46 GB, so the glue has no figure at full size.
 
 Each group module has a registered wrapper of its own
 (``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
@@ -502,6 +515,54 @@ spans up to three groups. Only ``trg_bps_pick`` has a result.
      - 0:06:56
      - 721 MB
      - ``make synth SYN_UNITS=trg_bps_pick``
+
+``trg_bps_group`` and ``trg_bps_window`` have no flow result, so the stage of
+the sums along the group was timed outside the flow. The group was read with
+its lanes as black boxes (``--blackboxed-module trg_bps_lane``), mapped as
+the flow maps it (``techmap``, then ``abc`` with the flow's area script and
+``-D 1706.7``), and its register-to-register paths were timed by OpenSTA at
+the slow corner without wires. The worst slack is +462 ps, where a single
+chain along the group gives -151 ps read the same way. The stage in front of
+it, from the slicer error registers of the lanes to the distance registers,
+and the window stage were not timed.
+
+The group without its lanes maps to 79,825 cells (11,600 flip-flops) with
+the plain Yosys script above, and to 114,760 cells with the flow's area
+script. With 16 instances of each group module the unit at LANES = 256 adds
+up as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Part
+     - Cells at LANES = 256
+     - Cells per lane-phase
+     - Source
+   * - ``trg_bps_group``
+     - 4,479,760
+     - 547
+     - Plain Yosys, 32 lanes of 6,255 cells and the group's own 79,825 per
+       instance
+   * - ``trg_bps_window``
+     - 2,240,544
+     - 274
+     - Plain Yosys, 140,034 per instance
+   * - ``trg_bps_pick``
+     - 1,074,448
+     - 131
+     - ``make synth SYN_UNITS=trg_bps_pick``, 67,153 per instance
+   * - Glue
+     - ``-``
+     - ``-``
+     - Not measured at LANES = 256
+   * - Unit without glue
+     - 7,794,752
+     - 952
+     - Sum of the rows above
+
+Before the glue is counted the unit is already more than twice its ceiling
+(known issue).
 
 Layout
 ------
@@ -596,10 +657,13 @@ The following were not run, so no figure above stands for them:
 - ``make synth`` for trg_interp on the current RTL, at any lane count, so
   its estimate position match and interval selection have no timing figure.
 - ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
-  ``trg_bps_window``, so the unit has no flow figure and no slack. From the
-  lane figure the unit is above 3 million cells at LANES = 256, beyond the
-  size that the flow times in memory on the layout machine, so at that size
-  it is to be timed per group module as described above.
+  ``trg_bps_window``, so these have no flow figure and no slack. The window
+  stage and the stage from the slicer error to the distance registers have
+  no timing figure at all. From the figures above the unit is about
+  7.8 million cells at LANES = 256 before the glue, beyond the size that the
+  flow times in memory on the layout machine, so at that size it is to be
+  timed per group module as described above.
+- The glue of trg_bps at LANES = 256 (see above).
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
 - ``make pnr`` for any unit but trg_csr and trg_pilot_est.
