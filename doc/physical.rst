@@ -522,9 +522,18 @@ its lanes as black boxes (``--blackboxed-module trg_bps_lane``), mapped as
 the flow maps it (``techmap``, then ``abc`` with the flow's area script and
 ``-D 1706.7``), and its register-to-register paths were timed by OpenSTA at
 the slow corner without wires. The worst slack is +462 ps, where a single
-chain along the group gives -151 ps read the same way. The stage in front of
-it, from the slicer error registers of the lanes to the distance registers,
-and the window stage were not timed.
+chain along the group gives -151 ps read the same way. The lane was mapped
+and timed the same way on its own. Its rotation stage, from the reduced
+symbol to the slicer error registers, has a slack of +458 ps, and the squared
+distance leaves the lane 1,002 ps after the clock edge. The joint add and the
+gating that follow it in the group were not timed together with the lane.
+The window was mapped the same way with two test phases in place of 16,
+because the timing run of the full module did not finish within 20 minutes.
+With its inputs 105 ps and its outputs 25 ps inside the clock period its
+worst slack is +272 ps, on a path from the window size through the tap
+selection and the final add. At 16 phases the window size and the other
+controls drive eight times the load, and the gating of the glue and the wire
+from the context registers are not included.
 
 The group without its lanes maps to 79,825 cells (11,600 flip-flops) with
 the plain Yosys script above, and to 114,760 cells with the flow's area
@@ -658,8 +667,8 @@ The following were not run, so no figure above stands for them:
   its estimate position match and interval selection have no timing figure.
 - ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
   ``trg_bps_window``, so these have no flow figure and no slack. The window
-  stage and the stage from the slicer error to the distance registers have
-  no timing figure at all. From the figures above the unit is about
+  stage is timed only at two test phases, and the stage from the slicer
+  error to the distance registers only in part (see above). From the figures above the unit is about
   7.8 million cells at LANES = 256 before the glue, beyond the size that the
   flow times in memory on the layout machine, so at that size it is to be
   timed per group module as described above.
