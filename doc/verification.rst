@@ -1094,9 +1094,8 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16 on the RTL before the area changes of trg_bps, trg_interp,
-trg_comp and trg_slip, over the 122 passing runs of the regression (the four
-known failures are not counted).
+LANES = 16 on the RTL of this revision, over the 126 passing runs of the
+regression (the four known failures are not counted).
 
 .. list-table:: Code coverage of ``rtl/``
    :header-rows: 1
@@ -1111,20 +1110,20 @@ known failures are not counted).
      - 56 of 60 (93.3 %)
      - 37 of 40 (92.5 %)
    * - trg_fo_track
-     - 23 of 23 (100.0 %)
+     - 24 of 24 (100.0 %)
      - 41 of 44 (93.2 %)
    * - trg_interp
-     - 57 of 57 (100.0 %)
-     - 55 of 57 (96.5 %)
+     - 61 of 61 (100.0 %)
+     - 47 of 49 (95.9 %)
    * - trg_bps
-     - 87 of 87 (100.0 %)
-     - 81 of 84 (96.4 %)
+     - 92 of 92 (100.0 %)
+     - 86 of 94 (91.5 %)
    * - trg_slip
-     - 76 of 77 (98.7 %)
      - 98 of 103 (95.1 %)
+     - 105 of 113 (92.9 %)
    * - trg_comp
-     - 37 of 38 (97.4 %)
-     - 20 of 22 (90.9 %)
+     - 39 of 40 (97.5 %)
+     - 24 of 26 (92.3 %)
    * - trg_csr
      - 33 of 33 (100.0 %)
      - 109 of 111 (98.2 %)
@@ -1132,21 +1131,23 @@ known failures are not counted).
      - 5 of 5 (100.0 %)
      - 8 of 8 (100.0 %)
    * - Total
-     - 410 of 416 (98.6 %)
-     - 499 of 519 (96.1 %)
+     - 444 of 454 (97.8 %)
+     - 507 of 535 (94.8 %)
 
-The 26 points not reached fall into these groups:
+The 38 points not reached fall into these groups:
 
 - Logic for more than one pilot slot per word, more than one 16-lane group
   or delay lines longer than one stage, which LANES = 16 does not build into
-  use: 12 points in trg_pilot_est, trg_pilot_est_slope, trg_slip_decide,
-  trg_slip_carry, trg_delay (in the power path of trg_comp) and
-  trg_valid_delay (in trg_slip). Only a larger model reaches them.
+  use: points in trg_pilot_est, trg_pilot_est_slope, trg_slip (the sum of the
+  corrected symbols over the slots), trg_slip_pilot (the tree over the group
+  fronts), trg_slip_decide, trg_slip_carry, trg_delay (in the power path of
+  trg_comp) and trg_valid_delay (in trg_slip). Only a larger model reaches
+  them.
 - An ``if`` arm that leaves a function by ``return``, which Verilator 5.052
-  never counts even when it runs: 9 points in the saturation of
-  ``round_sat`` (trg_comp_group, trg_interp_group), ``reduce``
-  (trg_bps_lane) and ``clamp_init`` (trg_fo_loop), and the zero coefficient
-  of ``product`` (trg_bps_lane). In ``full_scale`` the model saturates coarse
+  never counts even when it runs: the saturation of ``round_sat``
+  (trg_comp_group, trg_interp_group), ``reduce`` and the zero coefficient of
+  ``product`` (trg_bps_lane), ``add_pairs`` (trg_bps_group) and
+  ``clamp_init`` (trg_fo_loop). In ``full_scale`` the model saturates coarse
   components and 8-bit components several thousand times each, and
   ``commit_fields`` and ``full_scale`` commit increments beyond FMAX, but the
   figure cannot show it.

@@ -76,8 +76,8 @@ because a full-size unit does not fit the layout machine.
 
 ## Measured results
 
-The simulation figures at LANES = 256, the code coverage and the gate-level
-reset figure were measured on the RTL before the area and timing changes of
+The simulation figures at LANES = 256 and the gate-level reset figure were
+measured on the RTL before the area and timing changes of
 trg_bps, trg_interp, trg_comp and trg_slip. Those changes are bit-exact with
 the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 16 and 4 (see known issues).
@@ -103,8 +103,9 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 | RSNR cost in pilot-only mode, DP-16QAM, 100 kHz, S = 32, 0 ps/nm | at most 0.3 dB | 0.518 dB (miss), LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
-| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 98.6 % of lines (410 of 416), 96.1 % of branches (499 of 519) | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 26 min on 8 cores beside a synthesis run (6,905 CPU seconds, so about 58 min on 2 cores, not measured there); `make test` and `make test-unit` 558 s, `make mutants` 1,002 s | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: known in all 192 cycles after reset (675,857-cell netlist of older RTL, Icarus). The vector test passes on the RTL top (96 words) and has not run on a netlist (known issues) | `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
@@ -112,8 +113,7 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 
 Every test label in `dv/known_failures.txt` is named below.
 
-- The LANES = 256 simulation figures, the code coverage and the gate reset
-  figure come from RTL older than this revision, because the 256 model is
+- The LANES = 256 simulation figures and the gate reset figure come from RTL older than this revision, because the 256 model is
   rebuilt only once the RTL has settled. The changes since are bit-exact in
   `make test` (LANES = 16) and `make test-unit` (LANES = 64, 16 and 4).
 - `make build-256` takes 2 h 9 min and 12.3 GB, over its 90-minute aim,
@@ -161,6 +161,8 @@ Every test label in `dv/known_failures.txt` is named below.
   synthesized.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
+- `.ci/run` has not been timed on a 2-core machine, because none is
+  available here; from its CPU time it should take about 58 minutes there.
 - `bps_commit` commits BPS settings only after gaps, so commits under
   unbroken traffic rest on `bps_walk`.
 - Release 1.0 is not tagged, because `make pnr` and `make gate` have not
