@@ -652,7 +652,7 @@ SYN_LANES=256`` maps and times the three modules at their LANES = 256
 parameters with every boundary registered. Timed this way the window path
 misses the gating of the glue in front of it, one AND gate per bit, and
 the wire from the context and look-ahead registers, which at LANES = 256
-spans up to three groups. Only ``trg_bps_pick`` has a result.
+spans up to three groups. The window run has no result yet.
 
 .. list-table::
    :header-rows: 1
@@ -673,9 +673,23 @@ spans up to three groups. Only ``trg_bps_pick`` has a result.
      - 0:06:56
      - 721 MB
      - ``make synth SYN_UNITS=trg_bps_pick``
+   * - trg_bps_group
+     - 406,651
+     - 794
+     - 45,987
+     - 292.3
+     - 0:06:54
+     - 2,015 MB
+     - ``make synth SYN_UNITS=trg_bps_group``
 
-``trg_bps_group`` and ``trg_bps_window`` have no flow result, so the stage of
-the sums along the group was timed outside the flow. The group was read with
+The group run, with ``SYN_LANES=256`` and ``SYN_CORES=6``, maps the 32 lanes
+inside the group, so its 794 cells per lane-phase include the lanes. It is
+larger than the plain Yosys sum below (547), because the flow maps with its
+own area script. Its worst path runs from the reduced symbol of a lane to the
+pilot sign register of the group, and total negative slack is zero.
+
+The stages of the lane, the group and the window were also timed outside the
+flow, because the window has no flow result. The group was read with
 its lanes as black boxes (``--blackboxed-module trg_bps_lane``), mapped as
 the flow maps it (``techmap``, then ``abc`` with the flow's area script and
 ``-D 1706.7``), and its register-to-register paths were timed by OpenSTA at
@@ -860,13 +874,12 @@ The following were not run, so no figure above stands for them:
 - ``make synth`` for trg_comp at LANES = 256 on the current RTL. Its row
   above comes from the RTL before the three-product derotation and the
   shorter hold.
-- ``make synth`` for trg_bps at any lane count and for ``trg_bps_group`` and
-  ``trg_bps_window``, so these have no flow figure and no slack. The window
-  stage is timed only at two test phases, and the stage from the slicer
-  error to the distance registers only in part (see above). From the figures above the unit is about
-  7.8 million cells at LANES = 256 before the glue, beyond the size that the
-  flow times in memory on the layout machine, so at that size it is to be
-  timed per group module as described above.
+- ``make synth`` for the whole trg_bps at any lane count, and to its end for
+  ``trg_bps_window`` at LANES = 256, so the window has no flow figure and no
+  slack. The window stage is timed only at two test phases outside the flow.
+  From the figures above the unit is about 7.8 million cells at LANES = 256
+  before the glue, beyond the size that the flow times in memory on this
+  machine, so at that size it is timed per group module.
 - The glue of trg_bps at LANES = 256 (see above).
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
