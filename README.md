@@ -94,7 +94,7 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss) (LANES = 256) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`) |
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +348, trg_slip +259, trg_comp +445 (older RTL), trg_csr +825 ps; trg_bps not timed by the flow | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +348, trg_slip +259, trg_comp +445 (older RTL), trg_csr +825 ps; of trg_bps, the group module +292 and the argmin module +864 ps, the window and the whole unit not timed by the flow | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,627,607 (14,170 per lane), trg_slip 306,580, trg_comp 2,348,314 (older RTL), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
