@@ -652,7 +652,9 @@ SYN_LANES=256`` maps and times the three modules at their LANES = 256
 parameters with every boundary registered. Timed this way the window path
 misses the gating of the glue in front of it, one AND gate per bit, and
 the wire from the context and look-ahead registers, which at LANES = 256
-spans up to three groups. The window run has no result yet.
+spans up to three groups. The timing step of the window run had not
+finished after 30 minutes when this revision was written, so the window has
+a cell count and no slack.
 
 .. list-table::
    :header-rows: 1
@@ -681,10 +683,21 @@ spans up to three groups. The window run has no result yet.
      - 0:06:54
      - 2,015 MB
      - ``make synth SYN_UNITS=trg_bps_group``
+   * - trg_bps_window
+     - 298,687
+     - 583
+     - 29,501
+     - not finished
+     - 0:13:27 (synthesis)
+     - 7,097 MB
+     - ``make synth SYN_UNITS=trg_bps_window``
+
+Through the flow the three modules come to 794 + 583 + 131 = 1,508 cells per
+lane-phase at LANES = 256 before the glue.
 
 The group run, with ``SYN_LANES=256`` and ``SYN_CORES=6``, maps the 32 lanes
 inside the group, so its 794 cells per lane-phase include the lanes. It is
-larger than the plain Yosys sum below (547), because the flow maps with its
+larger than the plain Yosys figure below (547), because the flow maps with its
 own area script. Its worst path runs from the reduced symbol of a lane to the
 pilot sign register of the group, and total negative slack is zero.
 
@@ -874,11 +887,10 @@ The following were not run, so no figure above stands for them:
 - ``make synth`` for trg_comp at LANES = 256 on the current RTL. Its row
   above comes from the RTL before the three-product derotation and the
   shorter hold.
-- ``make synth`` for the whole trg_bps at any lane count, and to its end for
-  ``trg_bps_window`` at LANES = 256, so the window has no flow figure and no
-  slack. The window stage is timed only at two test phases outside the flow.
-  From the figures above the unit is about 7.8 million cells at LANES = 256
-  before the glue, beyond the size that the flow times in memory on this
+- ``make synth`` for the whole trg_bps at any lane count, and the timing
+  step of ``trg_bps_window`` at LANES = 256, so the window has no slack. The window stage is timed only at two test phases outside the flow.
+  From the flow figures above the unit is about 12.4 million cells at
+  LANES = 256 before the glue, beyond the size that the flow times in memory on this
   machine, so at that size it is timed per group module.
 - The glue of trg_bps at LANES = 256 (see above).
 - Hold timing and reset paths before placement. Resets are false paths

@@ -99,7 +99,7 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
-| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 952 without the glue (miss): group 547 and window 274 in plain Yosys mappings, argmin 131 through the flow; the group alone maps to 794 through the flow (+292 ps) | `make synth SYN_UNITS="trg_bps_group trg_bps_pick" SYN_LANES=256`, Yosys runs in the physical design chapter |
+| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | 1,508 without the glue through the flow (miss): group 794 (+292 ps), window 583 (timing not finished), argmin 131 (+864 ps) | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256` |
 | RSNR cost in pilot-only mode, DP-16QAM, 100 kHz, S = 32, 0 ps/nm | at most 0.3 dB | 0.518 dB (miss), LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
 | Functional coverage | every bin | all 35 bins and all 144 BPS combinations | `make coverage` |
@@ -118,12 +118,12 @@ Every test label in `dv/known_failures.txt` is named below.
   `make test` (LANES = 16) and `make test-unit` (LANES = 64, 16 and 4).
 - `make build-256` takes 2 h 9 min and 12.3 GB, over its 90-minute aim,
   because Verilator writes the code of `trg_bps_lane` once per instance.
-- trg_bps misses its area budget (about 952 cells per lane-phase before the
-  glue against a ceiling of 400), because the distance and sum widths of
-  the bit-true model leave the lane and window logic at about four times
-  the budget.
-- trg_bps has no `make synth` figure as a whole and trg_bps_window none at
-  LANES = 256, because the unit (above 7 million cells) does not fit the
+- trg_bps misses its area budget (1,508 cells per lane-phase before the
+  glue through the flow, against a ceiling of 400), because the distance
+  and sum widths of the bit-true model leave the lane and window logic
+  several times over the budget.
+- trg_bps has no `make synth` figure as a whole and trg_bps_window no slack
+  at LANES = 256, because the unit (above 12 million cells) does not fit the
   machine and the window's timing step had not finished at this revision.
 - trg_comp has no `make synth` figure at LANES = 256 for the current RTL,
   because its run was not reached in this revision (the row comes from the
