@@ -113,8 +113,9 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 
 Every test label in `dv/known_failures.txt` is named below.
 
-- The LANES = 256 simulation figures and the gate reset figure come from RTL older than this revision, because the 256 model is
-  rebuilt only once the RTL has settled. The changes since are bit-exact in
+- The LANES = 256 simulation figures and the gate reset figure come from
+  RTL older than this revision, because the 256 model is rebuilt only once
+  the RTL has settled. The changes since are bit-exact in
   `make test` (LANES = 16) and `make test-unit` (LANES = 64, 16 and 4).
 - `make build-256` takes 2 h 9 min and 12.3 GB, over its 90-minute aim,
   because Verilator writes the code of `trg_bps_lane` once per instance.
