@@ -115,10 +115,12 @@ flattened, takes 156 MB).
 The model was built from the RTL before the area changes of trg_bps,
 trg_interp, trg_comp and trg_slip and the group ports of trg_fo_track, and
 no LANES = 256 model of the current RTL exists. Those changes are bit-exact
-with the C model in ``make test`` and ``make test-unit`` at LANES = 16 and 4.
-The split of trg_bps into leading and later groups, which exists only from
-LANES = 64, was run against the model by the BPS unit bench at LANES = 64
-outside CI, and the group ports of trg_fo_track and trg_slip were proved
+with the C model in ``make test`` at LANES = 16 and in ``make test-unit`` at
+LANES = 64, 16 and 4, which runs the split of trg_bps into leading and later
+groups and the corrected-symbol counts of the second pilot slot of trg_slip.
+The slip bench was also run at LANES = 256 (``build/unit/slip_256/Vtb``,
+random and sweep, four seeds of 300 words, no mismatch), outside CI. The
+group ports of trg_fo_track and trg_slip were proved
 equivalent to the earlier form by Yosys at LANES = 256 and 64.
 
 On that model the main list (88 runs) gives 84 passes and 4 failures, the
