@@ -23,10 +23,10 @@ ORFS = $(SYN_LAUNCH) /usr/bin/time -v -o $(2)/$(1)_time.txt env MAKEFLAGS= $(MAK
 	--no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) TRG_ROOT=$(CURDIR) NUM_CORES=$(SYN_CORES)
 
-# trg_csr has no lane count, trg_bps (and in layout the units of
-# PNR_SMALL_UNITS) run reduced
-syn_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter trg_bps,$(1)),$(2),$(3)))
-pnr_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter $(PNR_SMALL_UNITS),$(1)),$(PNR_SMALL_LANES),$(PNR_LANES)))
+# lane count of a unit: none for trg_csr, $(3) for the units of $(2), else $(4)
+unit_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter $(2),$(1)),$(3),$(4)))
+syn_lanes = $(call unit_lanes,$(1),trg_bps,$(SYN_BPS_LANES),$(SYN_LANES))
+pnr_lanes = $(call unit_lanes,$(1),$(PNR_SMALL_UNITS),$(PNR_SMALL_LANES),$(PNR_LANES))
 
 .PHONY: synth pnr
 
@@ -38,13 +38,13 @@ synth:
 
 $(SYN_DIR)/%/sta.txt: $(SYN_SRC)
 	@rm -rf $(@D); mkdir -p $(@D)
-	@echo "synth $* LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES))"
+	@echo "synth $* LANES=$(call syn_lanes,$*)"
 	@slang --quiet -f $(RTL_F) $(wildcard syn/wrap/*.sv) --top $*_flat \
-		$(addprefix -G LANES=,$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES))) \
+		$(addprefix -G LANES=,$(call syn_lanes,$*)) \
 		-Werror=width-trunc -Werror=width-expand > $(@D)/wrap.log 2>&1 || (cat $(@D)/wrap.log; exit 1)
-	@$(call ORFS,synth,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+	@$(call ORFS,synth,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*) \
 		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) synth > $(@D)/flow.log 2>&1 || (tail -n 20 $(@D)/flow.log; exit 1)
-	@$(call ORFS,sta,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*,$(SYN_BPS_LANES),$(SYN_LANES)) \
+	@$(call ORFS,sta,$(@D)) TRG_TOP=$*_flat TRG_LANES=$(call syn_lanes,$*) \
 		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) TRG_REPORT_DIR=$(@D) RUN_SCRIPT=$(abspath syn/sta.tcl) \
 		RUN_LOG_NAME_STEM=sta run > $(@D)/sta.log 2>&1 || (tail -n 20 $(@D)/sta.log; exit 1)
 	@test -s $@ || (echo "no STA summary for $*"; exit 1)
