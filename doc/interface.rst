@@ -218,7 +218,9 @@ APB4 protocol
 -------------
 
 Transfers have no wait states outside reset. An access completes in its
-access phase with ``pready`` high. ``pslverr`` is set for an address that is
+access phase with ``pready`` high. A read returns the value held before the
+edge at which it completes, so an event at that edge shows only in a later
+read. ``pslverr`` is set for an address that is
 not in the register map and for a write to a read-only register; such a write
 has no effect and such a read returns 0. A write to a read-write register
 writes each byte whose ``pstrb`` bit is set and leaves the other bytes
@@ -231,23 +233,29 @@ Register map
 Offsets are byte addresses. The mode registers from MODE to SLIP form the
 shadow set. Software writes them and then writes COMMIT, and the set is copied
 to the active set at the next superframe start, as described under Commit.
-Reads of the mode registers return the shadow value.
+Reads of the mode registers return the shadow value. The reset column gives
+the value after ``presetn``. STATUS.LOCK, STATUS.FRAMED and FREQ belong to
+the datapath instead and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0
+after either reset until the jump tables are ready (see Commit).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 8 66
+   :widths: 9 14 7 12 58
 
    * - Offset
      - Name
      - Access
+     - Reset
      - Description
    * - 0x000
      - ID
      - RO
-     - 0x54524743.
+     - 0x54524743
+     - Block identifier.
    * - 0x004
      - CTRL
      - RW
+     - 0x00000000
      - Commands, taken when a write with ``pstrb[0]`` set holds a 1.
        Bit 0 COMMIT requests a commit and reads as the commit pending bit.
        Bit 1 SNAPSHOT copies the counters to their readable registers.
@@ -255,6 +263,7 @@ Reads of the mode registers return the shadow value.
    * - 0x008
      - STATUS
      - RO
+     - 0x00000000
      - Bit 0 LOCK, the current state of the lock state machine. Bit 1
        COMMIT_PENDING. Bit 2 TABLES_READY, the jump tables for the shadow
        taps and spacing are ready. Bit 3 FRAMED, a superframe start has been
@@ -262,81 +271,99 @@ Reads of the mode registers return the shadow value.
    * - 0x00C
      - FREQ
      - RO
+     - 0x00000000
      - Bits 23:0, the NCO increment of the most recent word, sign-extended to
        32 bits. Units of 2^-24 turns per symbol.
    * - 0x010
      - MODE
      - RW
+     - 0x00000045
      - Bits 1:0 FORMAT, bits 3:2 EST_MODE, bits 5:4 SPACING, bit 6 POL_AVG,
        bits 14:8 OFFSET.
    * - 0x014
      - BPS
      - RW
+     - 0x00000017
      - Bit 0 PHASES (0: 8, 1: 16), bit 1 SLIDING (0: block, 1: sliding
        window), bits 3:2 WINDOW, bit 4 JOINT.
    * - 0x018
      - LFSR_TAPS
      - RW
+     - 0x48000000
      - Tap mask T of the pilot LFSRs.
    * - 0x01C
      - SEED_X
      - RW
+     - 0x00000001
      - LFSR seed of polarization X.
    * - 0x020
      - SEED_Y
      - RW
+     - 0x0000ACE1
      - LFSR seed of polarization Y.
    * - 0x024
      - LOOP
      - RW
+     - 0x00000A51
      - Bit 0 ENABLE, bits 7:4 GAIN_P, bits 11:8 GAIN_I. The slope error is
        scaled by 2^-GAIN_P on the proportional path and by 2^-GAIN_I on the
        integral path.
    * - 0x028
      - LOOP_INIT
      - RW
+     - 0x00000000
      - Bits 23:0, initial increment, two's complement, clamped to +/-FMAX
        when used.
    * - 0x02C
      - LOCK
      - RW
+     - 0x00040426
      - Bits 3:0 WIN_LOG2, bits 6:4 ERR_SHIFT, bits 15:8 LOSS_RUN,
        bits 23:16 LOCK_RUN.
    * - 0x030
      - SLIP
      - RW
+     - 0x00000020
      - Bits 11:0 PILOT_FLOOR.
    * - 0x040
      - SLIPS_X
      - RO
+     - 0x00000000
      - Snapshot of the slip counter of X.
    * - 0x044
      - SLIPS_Y
      - RO
+     - 0x00000000
      - Snapshot of the slip counter of Y.
    * - 0x048
      - CORR_X
      - RO
+     - 0x00000000
      - Snapshot of the corrected-symbol counter of X.
    * - 0x04C
      - CORR_Y
      - RO
+     - 0x00000000
      - Snapshot of the corrected-symbol counter of Y.
    * - 0x050
      - LOSSES
      - RO
+     - 0x00000000
      - Snapshot of the lock-loss counter.
    * - 0x054
      - SUPERFRAMES
      - RO
+     - 0x00000000
      - Snapshot of the superframe counter.
    * - 0x060
      - PILOT_POWER
      - RO
+     - 0x00000000
      - Pilot power of the last closed lock window, saturated to 32 bits.
    * - 0x064
      - ERROR_POWER
      - RO
+     - 0x00000000
      - Error power of the last closed lock window, saturated to 32 bits.
 
 Field encodings and defaults
@@ -445,12 +472,15 @@ The commit request bit is set by a write of 1 to CTRL.COMMIT and reads as
 STATUS.COMMIT_PENDING. The shadow set is copied to the active set at the
 first edge that accepts a superframe-start word while the request is set and
 the jump tables are ready. That word and every later word carry the new set,
-and the request clears at the same edge. A superframe start without a request
-commits nothing. A commit always restarts context at its word.
+and the request clears at the same edge unless a write of COMMIT completes
+there too. A superframe start without a request commits nothing. A commit
+always restarts context at its word.
 
-The jump engine recomputes the tables whenever LFSR_TAPS or MODE is written,
-and after either reset. TABLES_READY is low from the edge after such a write
-until the engine has finished, at most 20 clocks later.
+The jump engine restarts at every completed write to MODE or LFSR_TAPS,
+whatever its strobes, and at every edge at which either reset is sampled low.
+With e the last such edge, TABLES_READY reads 0 after edges e to e + 19 and
+1 from edge e + 20 on, so the first edge that can commit on the new tables is
+e + 21. A commit at edge e itself still uses the tables of the previous run.
 
 Requests that meet
 ------------------
@@ -464,9 +494,13 @@ Requests that meet
    * - Write to a mode register and a commit
      - The active set receives the value from before the write; the write
        lands in the shadow set.
-   * - Write of COMMIT and a superframe start
+   * - Write of COMMIT and a superframe start, no request pending
      - No commit at that word. The request is set and waits for the next
        superframe start.
+   * - Write of COMMIT and a commit
+     - The commit is taken with the shadow set from before the edge, and the
+       request stays set, so the set is committed again at the next
+       superframe start at which the tables are ready.
    * - Write to LFSR_TAPS or MODE while a commit is pending
      - The commit waits until the tables for the new values are ready.
    * - Commit and ``rst_n`` asserted
@@ -480,10 +514,11 @@ Requests that meet
    * - SNAPSHOT and CLEAR in one write
      - The snapshot receives the values before the clear; the counters
        become 0.
-   * - Window close and a read of PILOT_POWER or ERROR_POWER
-     - The read returns the value from before the edge.
    * - ``presetn`` and any APB write
      - The reset wins.
+   * - ``presetn`` and a commit
+     - The commit is taken with the shadow set from before the edge. The
+       shadow set then holds its defaults and the request is clear.
 
 Counters
 --------
