@@ -20,23 +20,28 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
 
 ## Features
 
-- 512 symbols in and out on every valid clock, no backpressure, fixed latency
-  of 30 clocks at LANES = 256 in every mode.
+- 512 symbols in and out on every valid clock at a fixed latency of 30
+  clocks at LANES = 256, in every mode and through commits. There is no
+  backpressure, and valid may drop for any number of clocks.
 - QPSK, 16QAM or 64QAM chosen at run time.
-- Pilot spacing 32, 64 or 128 with programmable offset, pilot values from a
-  programmable Galois LFSR advanced by a jump matrix.
-- Pilot pair averaging, optional polarization averaging, CORDIC phase
-  extraction and parallel-prefix unwrap.
-- Second-order frequency loop with fraction bits in the integrator and a
-  per-lane NCO, range +/-200 MHz.
+- One QPSK pilot every 32, 64 or 128 symbols at a programmable offset, with
+  pilot values from a programmable Galois LFSR advanced by a jump matrix.
+  Pilots are marked per lane and stay in the output.
+- Pilot pair averaging, optional averaging across the polarizations, CORDIC
+  phase to 12 bits and parallel-prefix unwrap within and across words.
+- Second-order frequency loop and per-lane NCO, tracking up to +/-200 MHz.
 - Linear interpolation between pilot estimates with one word of look-ahead.
-- Pilot-resolved cycle-slip correction in blind mode, with pilot
-  confirmation and slip location at the largest unwrapped step.
 - Blind phase search with 8 or 16 test phases over +/-pi/8 after the pilot
   stage or +/-pi/4 blind, block or sliding-window averaging over 16, 32 or
   64 symbols, joint or per polarization, on an 8-bit copy of the symbol.
-- APB4 registers with shadow and active sets committed at a superframe start,
-  counters with snapshot, lock state machine.
+- Pilot-resolved cycle-slip correction in blind mode, with pilot
+  confirmation and slip location at the largest unwrapped step.
+- Per-word lock and slip flags, and a loss-of-lock and reacquisition state
+  machine on the pilot and error power of each lock window. Both powers are
+  readable as a pilot-based SNR estimate.
+- APB4 registers. Mode registers are shadowed and committed at a superframe
+  start. Saturating counters of slips, corrected symbols, lock losses and
+  superframes have a snapshot and a clear command.
 
 The reference manual is in `doc/` (reStructuredText). Its interface chapter
 specifies the ports, registers and ordering, the algorithm chapter the
@@ -63,6 +68,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make perf` | Performance figures on the RTL over 10^6 symbols per point, one table (`PERF_LANES`, `PERF_SELECT`) |
 | `make rsnr` | RSNR cost at BER 1e-2 in pilot-only mode, 10^6 symbols per SNR point |
 | `make qloss` | Quantization loss of the BPS widths from the C models alone |
+| `make pilot-noise` | Pilot-only AWGN penalty of the bit-true and double C models at LANES = 256 |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4) |
 | `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the flattened netlist in Verilator (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
@@ -71,8 +77,9 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
 
 `make pnr` places the block unit by unit at LANES = 16 (trg_bps,
-trg_interp and trg_comp at LANES = 4) with the same flow configuration and constraints as `make synth`,
-because a full-size unit does not fit the layout machine.
+trg_interp and trg_comp at LANES = 4) with the same flow configuration and
+constraints as `make synth`, because a full-size unit does not fit the layout
+machine.
 
 ## Measured results
 
@@ -87,15 +94,15 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 62 at LANES = 16 | `make perf PERF_LANES=256` (`throughput_modes`), `make test` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256 and 16, including commits and gaps | `make test DV_LANES=256`, `make test` |
 | Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (88 runs) and LANES = 16 (126 runs) outside the known issues | `make test DV_LANES=256`, `make test` |
-| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, pilot-only and pilot and BPS | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
+| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss) (LANES = 256) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`) |
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +348, trg_slip +259, trg_comp +445 (older RTL), trg_csr +825 ps; of trg_bps, the group module +292 and the argmin module +864 ps, the window and the whole unit not timed by the flow | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
-| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,627,607 (14,170 per lane), trg_slip 306,580, trg_comp 2,348,314 (older RTL), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +348 (RTL before the flat grid match), trg_slip +259, trg_comp +445 (older RTL), trg_csr +825 ps; of trg_bps, the group module +292 and the argmin module +864 ps, the window and the whole unit not timed by the flow | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,627,607 (14,170 per lane, RTL before the flat grid match), trg_slip 306,580, trg_comp 2,348,314 (older RTL), trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
@@ -114,57 +121,53 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 Every test label in `dv/known_failures.txt` is named below.
 
 - The LANES = 256 simulation figures and the gate reset figure come from
-  RTL older than this revision, because the 256 model is rebuilt only once
-  the RTL has settled. The changes since are bit-exact in
-  `make test` (LANES = 16) and `make test-unit` (LANES = 64, 16 and 4).
+  older RTL, because no LANES = 256 model or netlist of this revision has
+  been built. The changes since are bit-exact in `make test` (LANES = 16)
+  and `make test-unit` (LANES = 64, 16 and 4).
 - `make build-256` takes 2 h 9 min and 12.3 GB, over its 90-minute aim,
   because Verilator writes the code of `trg_bps_lane` once per instance.
-- trg_bps misses its area budget (1,508 cells per lane-phase before the
-  glue through the flow, against a ceiling of 400), because the distance
-  and sum widths of the bit-true model leave the lane and window logic
-  several times over the budget.
+- trg_bps misses its area budget with 1,508 cells per lane-phase before
+  the glue (ceiling 400), because the distance and sum widths of the
+  bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and trg_bps_window no slack
-  at LANES = 256, because the unit (above 12 million cells) does not fit the
-  machine and the window's timing step had not finished at this revision.
-- trg_comp has no `make synth` figure at LANES = 256 for the current RTL,
-  because its run was not reached in this revision (the row comes from the
-  RTL before the three-product derotation).
+  at LANES = 256, because the unit (above 12 million cells) does not fit
+  the machine and the window's timing step did not finish in 30 minutes.
+- trg_comp has no `make synth` figure at LANES = 256 for this RTL (the
+  table row predates the three-product derotation), because that run has
+  not been made.
 - trg_interp misses the clock at LANES = 4 by 138 ps (`make synth
   SYN_UNITS=trg_interp SYN_LANES=4`), because the visibility of its 64
   look-ahead words is a chain of one gate per word.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn`,
   `awgn_qpsk_pilot`, `awgn_16qam_pilot`, `awgn_64qam_pilot`,
   `awgn16_qpsk_pilot`) and the RSNR target (0.518 dB at LANES = 16),
-  because each estimate averages one pilot pair and the double-precision
-  model shows the same penalty (`make pilot-noise`).
-- Blind 64QAM misses the AWGN penalty at LANES = 16 (0.496 dB, measured on
-  older RTL) while meeting it at LANES = 256 (0.117 dB); the cause has not
-  been analysed.
+  because each estimate averages one pilot pair, as the double-precision
+  model shows too (`make pilot-noise`).
+- Blind 64QAM misses the AWGN penalty at LANES = 16 (0.496 dB on older RTL)
+  and meets it at LANES = 256 (0.117 dB), for a cause not yet analysed.
 - `slip16_noise_block_130` fails, because two adjacent wrong pilots confirm
   a false slip and the next right pilot is refused when its block ends with
-  a fine-index jump of exactly pi/4, so no slip outlives the next pilot
-  only where the pilots are right.
+  a fine-index jump of exactly pi/4, so a slip outlives the next pilot when
+  pilots are wrong.
 - `make test DV_LANES=4` (not in CI) fails `throughput` and
   `throughput_modes`, because they run fewer words than the 170-clock
-  latency at that size, and `slip_gap_s128` and `slip_gap_quarter`
-  (no lock within 25,600 words), whose cause has not been analysed.
-- The double-precision model floors its output where the block rounds to
-  8 bits, so the 64QAM quantization loss (about 0.1 dB) includes about
-  0.07 dB of that difference.
-- `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est's
-  routing comes from the flow's `finish` step after `make pnr` stopped),
-  because a layout takes one to two hours here and trg_interp (90,858
-  cells) and trg_comp (60,924 cells) exceed the routable size even at
-  LANES = 4.
+  latency, and `slip_gap_s128` and `slip_gap_quarter` (no lock within
+  25,600 words), for a cause not yet analysed.
+- The 64QAM quantization loss (about 0.1 dB) includes about 0.07 dB that is
+  not quantization, because the double-precision model floors its output
+  where the block rounds to 8 bits.
+- `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
+  routed through the flow's `finish` step), because a layout takes one to
+  two hours here and trg_interp (90,858 cells) and trg_comp (60,924 cells)
+  exceed the routable size even at LANES = 4.
 - `make gate-test` has not run on a netlist, because the flattened
-  LANES = 4 netlist (about 2 million gates) did not fit Verilator or Icarus
-  in the memory of this machine, and no netlist of the current RTL has been
-  synthesized.
+  LANES = 4 netlist (about 2 million gates) does not fit Verilator or Icarus
+  in the memory of this machine, and no netlist of this RTL exists.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
 - `.ci/run` has not been timed on a 2-core machine, because none is
-  available here; from its CPU time it should take about 58 minutes there.
-- `bps_commit` commits BPS settings only after gaps, so commits under
-  unbroken traffic rest on `bps_walk`.
+  available here (about 58 minutes expected from its CPU time).
+- BPS commits under unbroken traffic are checked by `bps_walk` alone,
+  because `bps_commit` commits only after gaps.
 - Release 1.0 is not tagged, because `make pnr` and `make gate` have not
   passed and trg_bps misses its area budget.
