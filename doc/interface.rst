@@ -210,9 +210,10 @@ sampled low. The
 first word accepted after ``rst_n`` is the word present at the first edge at
 which ``rst_n`` is sampled high. ``pready`` rises in the cycle after the first
 edge at which ``presetn`` is sampled high, so an access whose setup phase is
-in the first cycle after the reset completes without wait states. A transfer
-in progress when ``presetn`` is asserted is abandoned. A transfer in progress
-when ``rst_n`` is asserted completes normally.
+in the first cycle after the reset completes without wait states. An access
+phase that ends at the first edge at which ``presetn`` is sampled low still
+completes with ``pready`` high, but a write in it is lost. A transfer in
+progress when ``rst_n`` is asserted completes normally.
 
 APB4 protocol
 -------------
