@@ -605,7 +605,8 @@ package trg_tests_perf_pkg;
           format = formats[f];
           spacing = spacings[f];
           commit_modes(1'b0);
-          run_words(scale / 8);
+          // long enough for words of the new mode to come out
+          run_words(sf_words + latency + scale / 8);
           $display("TABLE throughput est %0d format %0d S %3d: %0d words of %0d symbols, latency %0d to %0d clocks",
                    est_mode, format, spacing, valid_in - words_before, 2 * lanes, latency_min, latency_max);
           if (latency_min != latency || latency_max != latency)
@@ -613,6 +614,8 @@ package trg_tests_perf_pkg;
         end
       drain();
       if (valid_out != valid_in) fail($sformatf("%0d words in, %0d out", valid_in, valid_out));
+      if (latency_min != latency || latency_max != latency)
+        fail($sformatf("latency %0d to %0d clocks in the drain, %0d expected", latency_min, latency_max, latency));
       if (lanes == 256 && latency > 32) fail($sformatf("latency %0d clocks above 32", latency));
     endtask
 
