@@ -56,7 +56,7 @@ package trg_tests_pkg;
     bit [31:0]        taps = 32'h4800_0000;
     bit [31:0]        seed_x = 32'h0000_0001;
     bit [31:0]        seed_y = 32'h0000_ace1;
-    int               sf_words = 16;
+    int               sf_words;
 
     longint           budget = 100000;
     bit               apb_busy;
@@ -71,6 +71,8 @@ package trg_tests_pkg;
       this.name    = name;
       this.seed    = seed;
       if (!$value$plusargs("WORDS=%d", scale)) scale = 128;
+      scale = words_at_16(scale);
+      sf_words = words_at_16(16);
       model   = trg_model_new(lanes);
       channel = trg_channel_new(lanes, seed);
       rng     = trg_rng_new(seed);
@@ -79,6 +81,14 @@ package trg_tests_pkg;
       monitor = new(vif, board);
       stream  = new(vif, channel, rng, board);
       apb     = new(vif, rng);
+    endfunction
+
+    // Below LANES = 16 a run and its superframes keep their LANES = 16 length
+    // in symbols. 16 words of 4 lanes hold less than one spacing of 128, so
+    // every superframe start would be a restart word and no lock window would
+    // close, and 200 words give too few bit errors for a BER figure.
+    function int words_at_16(int words);
+      return lanes < 16 ? words * 16 / lanes : words;
     endfunction
 
     task clocks(int count);
@@ -285,7 +295,7 @@ package trg_tests_pkg;
     endtask
 
     task test_commit_traffic();
-      sf_words = 8;
+      sf_words = words_at_16(8);
       start();
       run_words(sf_words + 3);
       commit_under_traffic(FORMAT_QPSK, 64, 17);
@@ -428,7 +438,7 @@ package trg_tests_pkg;
       reg_write(REG_STATUS, trg_rng_u32(setup));
       for (int a = 0; a < 'h70; a += 4) reg_check(12'(a));
       reg_write(REG_CTRL, 32'h1, 4'h1);
-      sf_words = 4 + trg_rng_below(setup, 20);
+      sf_words = words_at_16(4 + trg_rng_below(setup, 20));
       channel_follow();
       trg_channel_set_noise(channel, 25.0);
       trg_channel_set_phase(channel, 100e3, 1e6, 1.0);
@@ -446,7 +456,7 @@ package trg_tests_pkg;
       taps = 32'h8020_0003;
       seed_x = trg_rng_u32(setup) | 1;
       seed_y = trg_rng_u32(setup) | 2;
-      sf_words = 40;
+      sf_words = words_at_16(40);
       start();
       run_words(2 * sf_words);
       commit_under_traffic(FORMAT_16QAM, 64, 63);
@@ -462,7 +472,7 @@ package trg_tests_pkg;
     task test_pilot_values();
       bit [31:0] pilot_power;
       bit [31:0] error_power;
-      sf_words = 16;
+      sf_words = words_at_16(16);
       board.check_pilots = 1'b1;
       start();
       run_words(4 * sf_words);

@@ -233,7 +233,7 @@ package trg_tests_modes_pkg;
                          '{EST_BLIND, 16, 0, 64, 1, FORMAT_64QAM},
                          '{EST_BPS, 8, 1, 64, 0, FORMAT_16QAM},
                          '{EST_BLIND, 8, 0, 32, 0, FORMAT_16QAM}};
-      sf_words = 8;
+      sf_words = words_at_16(8);
       est_mode = EST_BPS;
       trg_channel_set_noise(channel, 26.0);
       trg_channel_set_phase(channel, 500e3, 5e6, 0.0);
@@ -266,7 +266,7 @@ package trg_tests_modes_pkg;
       longint limit;
       // a set written just after a superframe start is taken at the next
       // one without holding it back for the jump tables
-      sf_words = 36;
+      sf_words = words_at_16(36);
       void'($value$plusargs("GAPS=%d", gap_percent));
       trg_channel_set_phase(channel, 1e6, 20e6, 0.1 * trg_rng_below(setup, 63));
       trg_channel_set_noise(channel, 19.0);
@@ -500,6 +500,7 @@ package trg_tests_modes_pkg;
       real expected;
       real allowed;
       bit [31:0] counters[6];
+      int settle = words_at_16(48);
       format = FORMAT_QPSK;
       est_mode = EST_BLIND;
       modes_from_plusargs();
@@ -507,17 +508,17 @@ package trg_tests_modes_pkg;
       strict = $test$plusargs("STRICT");
       per_word = lanes > spacing ? lanes / spacing : 1;
       trg_channel_set_noise(channel, snr);
-      trg_channel_set_point(channel, 0, 48);
+      trg_channel_set_point(channel, 0, settle);
       notes.push_back($sformatf("%s, %0.1f dB", mode_text(), snr));
       start_modes();
-      run_words(48);
+      run_words(settle);
       while (stream.words < scale) begin
         word = stream.words + 4;
         pilot = pilot_from(symbol_of(word, 0)) + spacing * (word % per_word);
         trg_channel_set_step(channel, pilot, PI / 2);
         trg_channel_set_step(channel, pilot + 1, -PI / 2);
         turned_words.push_back(word_of(pilot));
-        run_words(word_of(pilot) - word + 7 + trg_rng_below(rng, 5));
+        run_words(word_of(pilot) - word + words_at_16(7 + trg_rng_below(rng, 5)));
       end
       quiet_register_port();
       read_counters(counters);
@@ -536,7 +537,7 @@ package trg_tests_modes_pkg;
           others = slip_words[p].size() - flagged;
           rate = real'(others) / real'(out_words - turned_words.size());
           pair = (trg_channel_bad_pilots(channel, 0) - 2.0 * turned_words.size()) /
-                 (2.0 * (out_words - 48) * lanes / spacing);
+                 (2.0 * (out_words - settle) * lanes / spacing);
           expected = (rate + pair) * turned_words.size();
           allowed = expected + 3.0 * $sqrt(expected) + 1.0;
           notes.push_back($sformatf("pol %0d: %0d of %0d words with a turned pilot flagged, %0.2f expected by chance",

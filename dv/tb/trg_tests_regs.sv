@@ -557,7 +557,7 @@ package trg_tests_regs_pkg;
     // every mode register committed on its own under traffic
     task test_commit_fields();
       int init = 224;
-      sf_words = 8;
+      sf_words = words_at_16(8);
       trg_channel_set_phase(channel, 0.0, 2e6, 0.0);
       start();
       run_words(2 * sf_words);
@@ -627,7 +627,7 @@ package trg_tests_regs_pkg;
     // reserved estimation-mode and spacing codes on framed words under
     // traffic, each beside the encoding it acts as
     task test_reserved_codes();
-      sf_words = 16;
+      sf_words = words_at_16(16);
       trg_channel_set_phase(channel, 0.0, 2e6, 0.0);
       start();
       run_words(2 * sf_words);
@@ -668,7 +668,7 @@ package trg_tests_regs_pkg;
     // the signal at 2.5 times its normal level is clipped to 8 bits at the
     // input, -128 included, in every estimation mode
     task test_full_scale();
-      sf_words = 16;
+      sf_words = words_at_16(16);
       format = FORMAT_64QAM;
       est_mode = 1;
       trg_channel_set_signal(channel, 2.5);
@@ -705,7 +705,7 @@ package trg_tests_regs_pkg;
       bit [31:0] data;
       bit [31:0] next_taps = 32'hb400_0000;
       int        changes;
-      sf_words = 16;
+      sf_words = words_at_16(16);
       trg_channel_set_phase(channel, 0.0, 1e6, 0.0);
       start();
       run_words(3 * sf_words);

@@ -83,7 +83,7 @@ package trg_tests_slip_pkg;
       spacing  = 32 << trg_rng_below(setup, 3);
       offset   = trg_rng_below(setup, spacing);
       pol_avg  = trg_rng_below(setup, 2) != 0;
-      sf_words = 4 + trg_rng_below(setup, 24);
+      sf_words = words_at_16(4 + trg_rng_below(setup, 24));
       floor_value = 16 + trg_rng_below(setup, 120);
       // short lock windows and runs, so lock comes and goes within the test
       lock_value = 32'(3 + trg_rng_below(setup, 2)) | 32'(1 + trg_rng_below(setup, 2)) << 4 |
@@ -184,7 +184,7 @@ package trg_tests_slip_pkg;
     task test_slip_floor_edge();
       est_mode = EST_BLIND;
       format = FORMAT_16QAM;
-      sf_words = 8;
+      sf_words = words_at_16(8);
       floor_value = 1023;
       trg_channel_set_signal(channel, 4.0);
       trg_channel_set_phase(channel, 0.0, 0.0, PI);
