@@ -129,6 +129,64 @@ AWGN penalties of pilot-only mode in ``ber_awgn``, ``awgn_qpsk_pilot``,
 ``loop_step`` run holds FREQ within 0.074 MHz of each step over its last 256
 words, and the latency is 30 clocks on every word in every mode.
 
+Smallest model
+~~~~~~~~~~~~~~
+
+``make test DV_LANES=4`` runs the main list on the LANES = 4 model, the
+smallest lane count of the design, and the LANES = 16 lists as usual.
+``DV_TESTS_16=`` on the same line leaves the LANES = 16 lists out. The run is
+not part of CI. The latency at LANES = 4 is 170 clocks, because the
+look-ahead of interpolation and of slip correction spans 64 words each and
+that of BPS 15 words.
+
+Below LANES = 16 the testbench keeps the symbol counts of LANES = 16. WORDS
+and every superframe length are multiplied by 16 / LANES (``words_at_16`` in
+the test class), and so are the settling time of ``false_slips`` and the
+distance between its turned pilots. Counted in words, these runs would not
+test at LANES = 4 what they test at 16:
+
+* A superframe of 16 words holds 64 symbols, less than one spacing of 128.
+  Its start would be a restart word, because the position before it is not
+  a multiple of S, and a restart word discards the open lock window. A
+  window of 2^6 pilot positions would never fill, so the block would never
+  lock (``slip_gap``, ``lock_loss`` at S = 128), and offsets of 64 and above
+  would hold no pilot (``pilot_values``, ``bps_mode`` at offset 127). The
+  algorithm chapter specifies this, and the bit-true model behaves the same.
+* Random superframes of 4 words hold 16 symbols, which would leave
+  ``slip_random`` without pilots at offsets of 16 and above.
+* Runs of 200 words give too few bit errors for a BER figure (``awgn``).
+* Turned pilots placed 7 to 11 words apart are neighbours at LANES = 4, so
+  ``false_slips`` would no longer turn lone pilots.
+
+At LANES = 256 every superframe is a whole number of spacings, so no restart
+word comes from a position. In a reduced build whose superframes are not a
+whole number of spacings, every superframe start is a restart word, and a
+lock window closes only when one superframe holds its 2^k pilot positions.
+
+``throughput`` follows every commit with one superframe, the latency and an
+eighth of WORDS, so the words of the new mode leave before the latency of
+the step is checked at every lane count, and the words leaving in the drain
+are checked as well.
+
+.. list-table:: ``make test DV_LANES=4`` on the RTL of this revision
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - 69 runs on the LANES = 4 model
+     - 67 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
+       (pilot-only AWGN penalty). The latency is 170 clocks on every word
+       in every mode.
+   * - 61 runs on the LANES = 16 model
+     - 59 pass. ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` fail as
+       known issues.
+   * - Build of the LANES = 4 model, two jobs
+     - 3 min 30 s, 295 CPU seconds, 0.40 GB peak
+   * - The 69 runs at LANES = 4, four jobs
+     - 23 s, 74 CPU seconds
+   * - Whole ``make test DV_LANES=4`` with both models built, four jobs
+     - 2 min 41 s, 444 CPU seconds
+
 Mutants
 -------
 
@@ -351,7 +409,7 @@ Test plan
        reported, and no bit may be in error.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
-       commits.
+       commits of estimation mode, format and spacing, and in the drain.
    * - ``rsnr_check``
      - Short runs of the RSNR cost and quantization-loss figures (2 x 10^5
        symbols per point), each checked against its target plus three
