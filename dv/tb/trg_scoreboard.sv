@@ -56,6 +56,7 @@ package trg_scoreboard_pkg;
     data_t  sent_data[int];
     pilot_t sent_pilot[int];
     longint pilot_words;
+    longint marks_out;
 
     function new(int lanes, int latency, string test, int seed, chandle model, chandle channel);
       this.lanes   = lanes;
@@ -113,6 +114,7 @@ package trg_scoreboard_pkg;
       if ((s.out_pilot & mask) != (pilot & mask))
         fail($sformatf("pilot marks word %0d expected %h got %h", words_out, pilot & mask,
                        s.out_pilot & mask));
+      marks_out += $countones(s.out_pilot & mask);
       if (s.out_sof != sof[0] || s.out_lock != lock[0] || s.out_slip != slip[1:0])
         fail($sformatf("flags word %0d expected sof %0d lock %0d slip %0d got %0d %0d %0d",
                        words_out, sof, lock, slip, s.out_sof, s.out_lock, s.out_slip));

@@ -241,6 +241,9 @@ package trg_tests_pkg;
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
       start();
       run_words(scale);
+      drain();
+      if (board.marks_out == 0) fail("no pilot mark came out");
+      notes.push_back($sformatf("%0d pilot marks checked", board.marks_out));
     endtask
 
     // the carrier crosses +/-pi at lane 100 of the first word and then
