@@ -320,6 +320,36 @@ uint32_t trg_model_read(void *model, int addr)
     return trg_regs_read((const struct trg_core *)model, addr);
 }
 
+static void *duplicate(const void *from, size_t size)
+{
+    void *memory = allocate(1, size);
+    memcpy(memory, from, size);
+    return memory;
+}
+
+void *trg_model_copy(const void *model)
+{
+    const struct trg_core *from = (const struct trg_core *)model;
+    struct trg_core *core = (struct trg_core *)duplicate(from, sizeof(*from));
+
+    core->words = (struct trg_word *)duplicate(from->words, (size_t)from->ring_words * sizeof(struct trg_word));
+    core->syms = (struct trg_sym *)duplicate(from->syms, (size_t)from->ring_syms * sizeof(struct trg_sym));
+    core->events = (struct trg_event *)duplicate(from->events, (size_t)from->event_cap * sizeof(struct trg_event));
+    core->outputs = (struct trg_output *)duplicate(from->outputs, (size_t)from->out_cap * sizeof(struct trg_output));
+    if (from->out_data)
+        core->out_data = (uint32_t *)duplicate(from->out_data,
+                                               (size_t)from->out_cap * TRG_DATA_WORDS * sizeof(uint32_t));
+    if (from->out_sym)
+        core->out_sym = (double *)duplicate(from->out_sym,
+                                            (size_t)(from->out_cap * 4 * from->lanes) * sizeof(double));
+    return core;
+}
+
+void trg_model_drop_commit(void *model)
+{
+    ((struct trg_core *)model)->commit_pending = 0;
+}
+
 /* double-precision interface */
 
 void *trg_dmodel_new(int lanes)

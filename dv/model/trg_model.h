@@ -32,6 +32,13 @@ int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot,
 /* Register read as the block would answer after the last edge. */
 uint32_t trg_model_read(void *model, int addr);
 
+/* Independent copy of a model and its queues, which a test can drive on
+ * another course from the last edge. */
+void *trg_model_copy(const void *model);
+
+/* Drops a pending commit request, as if its write had not been made. */
+void trg_model_drop_commit(void *model);
+
 /* Double-precision model of the same algorithm on the same interface.
  * Output symbols are doubles, I and Q interleaved per lane, X lanes first. */
 void *trg_dmodel_new(int lanes);
