@@ -7,6 +7,7 @@ DV_TB = dv/tb/trg_dpi_pkg.sv dv/tb/trg_tb_if.sv dv/tb/trg_scoreboard.sv \
         dv/tb/trg_monitor.sv dv/tb/trg_stream_driver.sv dv/tb/trg_apb_driver.sv \
         dv/tb/trg_tests.sv dv/tb/trg_tests_regs.sv \
         dv/tb/trg_tests_modes.sv dv/tb/trg_tests_slip.sv dv/tb/trg_tests_lock.sv \
+        dv/tb/trg_tests_commit.sv \
         $(DV_TB_EXTRA) dv/tb/tb_top.sv
 DV_MODEL_C ?= $(wildcard dv/model/trg_model*.c)
 DV_C = $(DV_MODEL_C) dv/model/trg_channel.c $(DV_C_EXTRA)

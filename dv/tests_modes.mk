@@ -16,6 +16,7 @@ DV_TESTS_MODES = \
 	bps_gaps_slide64:bps_gaps:120:+EST=2,+SLIDING=1,+WINDOW=64,+WORDS=400 \
 	bps_gaps_block64:bps_gaps:121:+EST=1,+SLIDING=0,+WINDOW=64,+JOINT=0,+SPACING=64,+WORDS=400 \
 	bps_commit:bps_commit:122: \
+	bps_commit_stream:bps_commit_stream:123: \
 	bps_walk:bps_walk:150: \
 	bps_walk_gaps:bps_walk:151:+GAPS=5 \
 	slip_noise_16qam:slip_noise:130:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+WORDS=1000 \

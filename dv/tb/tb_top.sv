@@ -7,6 +7,7 @@ module tb_top;
   import trg_tests_perf_pkg::*;
   import trg_tests_figures_pkg::*;
   import trg_tests_lock_pkg::*;
+  import trg_tests_commit_pkg::*;
 
   parameter int LANES = 256;
 
@@ -63,6 +64,7 @@ module tb_top;
     trg_slip_edge_test edge_test;
     trg_figure_test perf_test;
     trg_lock_test lock_test;
+    trg_commit_test commit_test;
     string   name;
     int      seed;
     bus.rst_n    = 1'b0;
@@ -83,6 +85,9 @@ module tb_top;
     end else if (trg_slip_test::handles(name)) begin
       slip_test = new(bus, LANES, LATENCY, name, seed);
       test = slip_test;
+    end else if (trg_commit_test::handles(name)) begin
+      commit_test = new(bus, LANES, LATENCY, name, seed);
+      test = commit_test;
     end else if (trg_lock_test::handles(name)) begin
       lock_test = new(bus, LANES, LATENCY, name, seed);
       test = lock_test;
