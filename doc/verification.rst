@@ -300,12 +300,28 @@ Test plan
        header.
    * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
      - Every value of every BPS field in all formats, gaps inside averaging
-       windows, and commits of BPS fields under traffic.
+       windows, and commits of BPS fields under traffic. ``bps_commit``
+       holds each superframe start back until the jump tables are ready, so
+       every one of its commits follows a gap.
    * - ``bps_walk``
      - All 144 combinations of format, phases, span, averaging, window and
        joint or per-polarization averaging, committed in a seeded order under
        traffic, each held for one or two superframes, with random spacing,
        offset and pilot averaging, and with random gaps (``+GAPS``).
+   * - ``bps_commit_stream``
+     - Every value of the BPS register, the reserved window codes included,
+       committed in pilot and BPS or blind mode under traffic without a gap,
+       with pilot-only steps between them so that the estimation mode changes
+       in every direction. Superframes are 32 words long (512 symbols below
+       LANES = 16). Commits follow in consecutive superframes or one
+       superframe apart, one cuts a sliding window of 64 symbols and one
+       repeats the active set. COMMIT is written early in the superframe, on
+       the clock before a superframe start, or on the superframe start itself.
+       The test derives the commit word of every request from the commit rule
+       of the interface chapter and requires the model to commit there. A
+       copy of the model that misses the commit runs beside the block for one
+       superframe and must differ from it in at least one word, so a commit
+       taken a superframe late would be seen.
    * - ``slip_noise``, ``slip_step``, ``slip_start``, ``slip_gap``
      - Real slips from phase noise, a directed step corrected back to its
        location, a constellation turned from the start, and a slip before a
