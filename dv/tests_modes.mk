@@ -18,6 +18,8 @@ DV_TESTS_MODES = \
 	bps_commit:bps_commit:122: \
 	bps_walk:bps_walk:150: \
 	bps_walk_gaps:bps_walk:151:+GAPS=5 \
+	rotation_sweep_pb:rotation_sweep:160:+EST=1 \
+	rotation_sweep_blind:rotation_sweep:161:+EST=2 \
 	slip_noise_16qam:slip_noise:130:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+WORDS=1000 \
 	slip_noise_block:slip_noise:131:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=1000 \
 	slip_step_s32:slip_step:132: \

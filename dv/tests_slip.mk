@@ -1,7 +1,9 @@
 # label, test, seed, plusargs
 DV_TESTS_SLIP = \
 	slip_random_201:slip_random:201:+WORDS=1500 \
-	slip_random_202:slip_random:202:+WORDS=1500
+	slip_random_202:slip_random:202:+WORDS=1500 \
+	slip_blind_idle:slip_idle:260:+EST=2 \
+	slip_pb_idle:slip_idle:261:+EST=1
 
 # run on the LANES = 16 model
 DV_TESTS_SLIP_16 = \

@@ -40,6 +40,14 @@ WINDOWS = ["16", "32", "64"]
 JOINT = ["pol", "joint"]
 COMBOS = 144
 
+# table index of the final derotation: test phase b of B uses
+# 16 + (b - B/2) * step, in groups of span and phases as the monitor forms them
+ROTATION_GROUPS = [("pi/4", 8, 2), ("pi/4", 16, 1), ("pi/2", 8, 4), ("pi/2", 16, 2)]
+
+
+def rotation_indices(phases, step):
+    return {16 + (b - phases // 2) * step for b in range(phases)}
+
 
 def combo(format_index, phases, span, averaging, window, joint):
     return ((((format_index * 2 + phases) * 2 + span) * 2 + averaging) * 3 + window) * 2 + joint
@@ -142,7 +150,7 @@ def parse_cover(path):
         if key in values:
             raise LogError(f"{path}: {key} given twice")
         values[key] = text
-    expected = {"words", "bps"} | set(FIELDS) | set(EVENTS)
+    expected = {"words", "bps", "rotation"} | set(FIELDS) | set(EVENTS)
     if set(values) != expected:
         missing = sorted(expected - set(values))
         extra = sorted(set(values) - expected)
@@ -154,6 +162,11 @@ def parse_cover(path):
             if not re.fullmatch(r"[0-9a-f]{36}", text):
                 raise LogError(f"{path}: bps is not 36 hex digits: {text}")
             result[key] = int(text, 16)
+        elif key == "rotation":
+            parts = text.split(",")
+            if len(parts) != len(ROTATION_GROUPS) or not all(re.fullmatch(r"[0-9a-f]{8}", p) for p in parts):
+                raise LogError(f"{path}: rotation needs {len(ROTATION_GROUPS)} masks of 8 hex digits: {text}")
+            result[key] = [int(p, 16) for p in parts]
         elif key in FIELDS:
             parts = text.split(",")
             if len(parts) != len(FIELDS[key]) or not all(p.isdigit() for p in parts):
@@ -230,15 +243,39 @@ def main():
                                  for a, w, j in columns)
                 print(f"{FORMATS[f] + ' ' + PHASES[p] + ' ' + SPANS[s]:<20} {cells}")
 
+    print()
+    print("rotation table index of the final derotation: tests per bin, . missed, - no test angle, "
+          "! used although no test angle")
+    print(f"{'span phases':<14} " + "".join(f"{a:>3}" for a in range(32)))
+    rotation_bins = 0
+    rotation_hit = 0
+    for group, (span, phases, step) in enumerate(ROTATION_GROUPS):
+        legal = rotation_indices(phases, step)
+        cells = []
+        for a in range(32):
+            tests = sum(1 for _, r in counted if (r["rotation"][group] >> a) & 1)
+            if a in legal:
+                rotation_bins += 1
+                rotation_hit += tests > 0
+                cells.append(str(tests) if tests else ".")
+            else:
+                cells.append("!" if tests else "-")
+                if tests:
+                    errors.append(f"rotation index {a} used with span {span} and {phases} phases")
+        print(f"{span + ' ' + str(phases):<14} " + "".join(f"{c:>3}" for c in cells))
+
     bins_hit = sum(1 for row in rows if row[2] > 0)
     combos = sum(1 for count in combos_hit if count > 0)
     print()
     print(f"bins hit: {bins_hit} of {len(rows)}")
     print(f"bps combinations hit: {combos} of {COMBOS}")
+    print(f"rotation bins hit: {rotation_hit} of {rotation_bins}")
     if bins_hit < len(rows):
         errors.append(f"{len(rows) - bins_hit} bins missed")
     if combos < COMBOS:
         errors.append(f"{COMBOS - combos} bps combinations missed")
+    if rotation_hit < rotation_bins:
+        errors.append(f"{rotation_bins - rotation_hit} rotation bins missed")
 
     # every passing test leaves its own data beside its log
     if args.code:

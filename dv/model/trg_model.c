@@ -159,6 +159,7 @@ int trg_pop_output(struct trg_core *core, struct trg_output *output, uint32_t *d
     if (core->outputs[slot].release_edge > core->edge)
         return 0;
     *output = core->outputs[slot];
+    core->last_out = *output;
     if (data && core->out_data)
         memcpy(data, &core->out_data[slot * TRG_DATA_WORDS], TRG_DATA_WORDS * sizeof(uint32_t));
     if (sym && core->out_sym)
@@ -312,6 +313,21 @@ int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot, int *out
     *out_sof = output.sof;
     *out_lock = output.lock;
     *out_slip = output.slip;
+    return 1;
+}
+
+int trg_model_last_fine(void *model, uint32_t *fine, int *est_mode, int *phases)
+{
+    const struct trg_core *core = (const struct trg_core *)model;
+    const struct trg_output *out = &core->last_out;
+
+    memset(fine, 0, 2 * TRG_MAX_LANES);
+    *est_mode = out->est_mode;
+    *phases = out->phases;
+    if (core->out_head == 0)
+        return 0;
+    for (int k = 0; k < 2 * core->lanes; k++)
+        fine[k >> 2] |= (uint32_t)out->fine[k] << (8 * (k & 3));
     return 1;
 }
 

@@ -146,6 +146,9 @@ struct trg_output {
     int lock;
     int slip;
     uint32_t pilot[TRG_PILOT_WORDS];
+    int est_mode;
+    int phases;
+    uint8_t fine[2 * TRG_MAX_LANES];
 };
 
 struct trg_core {
@@ -224,6 +227,7 @@ struct trg_core {
     uint32_t *out_data;
     double *out_sym;
     int64_t out_head, out_tail, out_cap;
+    struct trg_output last_out;
 };
 
 /* math */

@@ -123,6 +123,8 @@ int trg_output_word(struct trg_core *core, int64_t index)
     out->release_edge = word->accept_edge + core->latency - 1;
     out->sof = word->sof;
     out->slip = word->slip_flags;
+    out->est_mode = word->framed ? word->cfg.est_mode : 0;
+    out->phases = word->cfg.phases;
     if (word->framed && word->seq >= TRG_K_FLAG)
         out->lock = trg_word_at(core, index - TRG_K_FLAG)->lock_after;
 
@@ -132,6 +134,7 @@ int trg_output_word(struct trg_core *core, int64_t index)
             out->pilot[i >> 5] |= 1u << (i & 31);
         for (int p = 0; p < 2; p++) {
             derotate(core, sym, p);
+            out->fine[p * lanes + i] = (uint8_t)sym->fine[p];
             int bit = (p * lanes + i) * 16;
             uint32_t field = ((uint32_t)(int)sym->oi[p] & 0xFF) | (((uint32_t)(int)sym->oq[p] & 0xFF) << 8);
             if (data)

@@ -32,6 +32,7 @@ package trg_monitor_pkg;
     longint              slips_y;
     longint              lock_lost;
     longint              lock_gained;
+    bit [31:0]           rotation[4];
   } cover_t;
 
   // the falling edge shows what the next rising edge will sample
@@ -158,10 +159,23 @@ package trg_monitor_pkg;
       if (bps_word) seen.bps[bps_combo(active_mode, active_bps)] = 1'b1;
     endfunction
 
+    // rotation table index of every output symbol, from the model's fine
+    // index; groups are pilot and BPS with 8 and 16 phases, then blind
+    function void count_rotation();
+      fine_t fine;
+      int    est;
+      int    phases;
+      int    group;
+      if (trg_model_last_fine(board.model, fine, est, phases) == 0 || est == 0) return;
+      group = (est >= 2 ? 2 : 0) + (phases == 16 ? 1 : 0);
+      for (int k = 0; k < 2 * board.lanes; k++) seen.rotation[group][fine[k*8+:5]] = 1'b1;
+    endfunction
+
     // output flags, once the scoreboard has matched them with the model
     function void count_output(const ref edge_t s);
       if (!s.rst_n) last_lock = 1'b0;
       if (s.out_valid !== 1'b1) return;
+      count_rotation();
       if (s.out_slip[0]) seen.slips_x++;
       if (s.out_slip[1]) seen.slips_y++;
       if (last_lock && !s.out_lock) seen.lock_lost++;
@@ -194,6 +208,8 @@ package trg_monitor_pkg;
       line = {line, count("resets_register", seen.resets_register)};
       line = {line, count("slips_x", seen.slips_x), count("slips_y", seen.slips_y)};
       line = {line, count("lock_lost", seen.lock_lost), count("lock_gained", seen.lock_gained)};
+      line = {line, $sformatf(" rotation=%08h,%08h,%08h,%08h", seen.rotation[0], seen.rotation[1],
+                              seen.rotation[2], seen.rotation[3])};
       $display("%s", line);
     endfunction
   endclass

@@ -10,6 +10,7 @@ package trg_tests_modes_pkg;
   import "DPI-C" function real trg_channel_outlived(chandle channel, int point);
   import "DPI-C" function real trg_channel_longest(chandle channel, int point);
   import "DPI-C" function real trg_channel_bad_pilots(chandle channel, int point);
+  import "DPI-C" function void trg_channel_set_skew(chandle channel, real radians);
 
   localparam bit [11:0] REG_SLIPS_Y = 12'h044;
   localparam bit [11:0] REG_CORR_X  = 12'h048;
@@ -41,6 +42,8 @@ package trg_tests_modes_pkg;
     longint    first_lock = -1;
     bit        locked_out;
     longint    lock_rises;
+    longint    rise_word = -1;
+    longint    fall_word = -1;
 
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
@@ -101,8 +104,10 @@ package trg_tests_modes_pkg;
           for (int p = 0; p < 2; p++) if (vif.out_slip[p] === 1'b1) slip_words[p].push_back(out_words);
           if (vif.out_lock === 1'b1 && !locked_out) begin
             lock_rises++;
+            rise_word = out_words;
             if (first_lock < 0) first_lock = out_words;
           end
+          if (vif.out_lock !== 1'b1 && locked_out) fall_word = out_words;
           locked_out = vif.out_lock === 1'b1;
           out_words++;
         end
@@ -313,6 +318,77 @@ package trg_tests_modes_pkg;
       notes.push_back($sformatf("144 combinations, superframes of %0d words, %0d%% gaps, %0d words out",
                                 sf_words, gap_percent, out_words));
       if (out_words < 144 * sf_words) fail($sformatf("only %0d words out", out_words));
+    endtask
+
+    // table indices of the test phases of the active span, as a mask
+    function bit [31:0] test_angles(int count);
+      int step = (est_mode == EST_BLIND ? 32 : 16) / count;
+      bit [31:0] angles = '0;
+      for (int b = 0; b < count; b++) angles[16+(b-count/2)*step] = 1'b1;
+      return angles;
+    endfunction
+
+    // Y turned against X by a skew that sweeps a quarter turn in steps of
+    // pi/256, up with 8 test phases and down with 16. Pilot averaging across
+    // the polarizations leaves X and Y at -skew/2 and +skew/2 after the pilot
+    // stage, and blind mode leaves Y at the common phase plus the skew, so
+    // every test angle of the span is chosen somewhere in each sweep.
+    task test_rotation_sweep();
+      int        dwell = 6;
+      int        steps = 128;
+      int        group;
+      bit [31:0] status;
+      longint    limit;
+      real       skew;
+      real       ber;
+      est_mode = EST_BLIND;
+      format   = FORMAT_16QAM;
+      phases   = 8;
+      sliding  = 1'b1;
+      window   = 32;
+      joint    = 1'b0;
+      pol_avg  = 1'b1;
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, 20.0);
+      trg_channel_set_phase(channel, 0.0, 0.0, 0.2);
+      trg_channel_set_skew(channel, -PI / 4);
+      notes.push_back($sformatf("%s, skew swept over pi/2 in %0d steps of %0d words", mode_text(), steps, dwell));
+      start_modes();
+      run_words(2 * sf_words);
+      trg_channel_set_point(channel, 1, 0);
+
+      for (int sweep = 0; sweep < 2; sweep++) begin
+        for (int k = 0; k <= steps; k++) begin
+          skew = (sweep == 0 ? k : steps - k) * PI / 2 / steps - PI / 4;
+          trg_channel_set_skew(channel, skew);
+          run_words(dwell);
+        end
+        if (sweep == 0) begin
+          phases = 16;
+          reg_write(REG_BPS, bps_register());
+          commit_set(1'b0);
+          limit = stream.words + 3 * sf_words;
+          do begin
+            reg_read(REG_STATUS, status);
+            if (stream.words > limit) fail("commit of 16 test phases not taken");
+          end while (status[1]);
+          run_words(2 * dwell);
+        end
+      end
+      drain();
+
+      note_channel(1, "sweeps");
+      ber = trg_channel_errors(channel, 1) / trg_channel_bits(channel, 1);
+      if (trg_channel_bits(channel, 1) == 0) fail("no payload bit was counted");
+      if (ber > 2e-2) fail($sformatf("BER %0.3e over the sweeps", ber));
+      for (int count = 8; count <= 16; count += 8) begin
+        group = (est_mode == EST_BLIND ? 2 : 0) + (count == 16 ? 1 : 0);
+        notes.push_back($sformatf("%0d phases: rotation indices %h, test angles %h", count,
+                                  monitor.seen.rotation[group], test_angles(count)));
+        if (monitor.seen.rotation[group] != test_angles(count))
+          fail($sformatf("%0d phases: rotation indices %h used, test angles %h", count,
+                         monitor.seen.rotation[group], test_angles(count)));
+      end
     endtask
 
     // slip correction
@@ -702,6 +778,7 @@ package trg_tests_modes_pkg;
         "freq_track":   test_freq_track();
         "freq_noise":   test_freq_noise();
         "freq_restart": test_freq_restart();
+        "rotation_sweep": test_rotation_sweep();
         default:        super.run_extra(known);
       endcase
     endtask

@@ -18,7 +18,8 @@ package trg_tests_slip_pkg;
     endfunction
 
     static function bit handles(string name);
-      return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew"};
+      return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew",
+                          "slip_idle"};
     endfunction
 
     task start_slip();
@@ -203,6 +204,149 @@ package trg_tests_slip_pkg;
       if (slip_words[0].size() == 0 || slip_words[1].size() == 0) fail("no slip was declared");
     endtask
 
+    task counters_now(output bit [31:0] value[6]);
+      bit [31:0] read[6];
+      quiet_register_port();
+      read_counters(read);
+      reading = 1'b1;
+      value = read;
+    endtask
+
+    // a quarter turn and an eighth, so that blind mode declares one slip
+    // per polarization and corrects the symbols before the next pilot
+    task locked_step(string what);
+      bit [31:0] earlier[6];
+      bit [31:0] later[6];
+      counters_now(earlier);
+      step_ahead(4, (first_pilot_lane() + 9) % lanes, PI / 2 + PI / 8);
+      run_words(8 + 2 * spacing / lanes);
+      clocks(latency + 8);
+      counters_now(later);
+      if (!locked_out) fail($sformatf("%s: lock lost at the step", what));
+      notes.push_back($sformatf("%s: slips %0d %0d, corrected %0d %0d", what, later[0] - earlier[0],
+                                later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3]));
+      for (int p = 0; p < 2; p++)
+        if (est_mode == EST_BLIND && (later[p] == earlier[p] || later[2+p] == earlier[2+p]))
+          fail($sformatf("%s: pol %0d slip not counted while locked", what, p));
+        else if (est_mode != EST_BLIND && (later[p] != earlier[p] || later[2+p] != earlier[2+p]))
+          fail($sformatf("%s: pol %0d slip counted outside blind mode", what, p));
+    endtask
+
+    // Lock on a clean stream, then all-zero input, then AWGN alone at the
+    // signal's power, then the signal again. Lock must fall within the bad
+    // windows that LOSS_RUN allows and must return with the signal. While
+    // the lock flag is low, slip flags may come and go but the slip and
+    // corrected-symbol counters must not move, and CLEAR must zero them.
+    task test_slip_idle();
+      bit [31:0] lost[6];
+      bit [31:0] idle[6];
+      bit [31:0] cleared[6];
+      bit [31:0] status;
+      real       noise_snr = 0.0;
+      int        window_words;
+      int        loss_run;
+      int        lock_run;
+      longint    first_zero;
+      longint    first_noise;
+      longint    first_signal;
+      longint    cleared_at;
+      longint    rises;
+      longint    latest;
+      longint    earliest;
+      longint    flags[2];
+      est_mode = EST_BLIND;
+      format = FORMAT_16QAM;
+      modes_from_plusargs();
+      void'($value$plusargs("NOISE_SNR=%f", noise_snr));
+      window_words = words_per_window(int'(lock_value[3:0]));
+      loss_run = lock_value[15:8] == 0 ? 1 : int'(lock_value[15:8]);
+      lock_run = lock_value[23:16] == 0 ? 1 : int'(lock_value[23:16]);
+      budget = 200000 + 40 * longint'((lock_run + loss_run + 6) * window_words);
+      trg_channel_set_noise(channel, 24.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      notes.push_back($sformatf("%s, LOCK %h, %0d words per window, noise alone at %0.1f dB", mode_text(),
+                                lock_value, window_words, noise_snr));
+      start_slip();
+      status_polling = 1'b1;
+      await_lock((lock_run + 3) * window_words + 4 * sf_words + latency, "on the clean stream");
+      run_words(window_words);
+      locked_step("locked, before the idle input");
+
+      // all-zero input
+      first_zero = stream.words;
+      trg_channel_set_signal(channel, 0.0);
+      trg_channel_set_noise(channel, 200.0);
+      latest = first_zero + (loss_run + 1) * window_words + K_FLAG;
+      earliest = first_zero + (loss_run - 1) * window_words + K_FLAG;
+      while (locked_out) begin
+        @(negedge vif.clk);
+        if (out_words > latest)
+          fail($sformatf("lock held past word %0d on all-zero input from word %0d", latest, first_zero));
+      end
+      notes.push_back($sformatf("all-zero from word %0d, lock flag low from word %0d (limits %0d to %0d)",
+                                first_zero, fall_word, earliest, latest));
+      if (fall_word < earliest)
+        fail($sformatf("lock flag low from word %0d, before %0d bad windows can close", fall_word, loss_run));
+      clocks(8);
+      counters_now(lost);
+      rises = lock_rises;
+      run_words(2 * window_words);
+
+      // noise alone, with CLEAR on the way
+      first_noise = stream.words;
+      trg_channel_set_noise(channel, noise_snr);
+      run_words((loss_run + 1) * window_words);
+      counters_now(idle);
+      for (int c = 0; c < 5; c++)
+        if (idle[c] != lost[c])
+          fail($sformatf("%s went from %0d to %0d while unlocked", counter_names[c], lost[c], idle[c]));
+      if (idle[5] <= lost[5]) fail("SUPERFRAMES stopped on idle input");
+      for (int p = 0; p < 2; p++) flags[p] = slips_between(p, fall_word, out_words);
+      notes.push_back($sformatf("unlocked: %0d and %0d slip flags, counters slips %0d %0d corrected %0d %0d",
+                                flags[0], flags[1], idle[0], idle[1], idle[2], idle[3]));
+      if (est_mode == EST_BLIND && flags[0] + flags[1] == 0)
+        fail("no slip flag on idle input, so the counter gate was not exercised");
+      if (est_mode != EST_BLIND && slip_words[0].size() + slip_words[1].size() != 0)
+        fail("slip flag outside blind mode");
+      if (idle[0] + idle[1] + idle[2] + idle[3] + idle[4] == 0)
+        fail("every counter was already zero before CLEAR");
+
+      quiet_register_port();
+      cleared_at = stream.words;
+      command("CTRL_CLEAR");
+      read_counters(cleared);
+      reading = 1'b1;
+      for (int c = 0; c < 5; c++)
+        if (cleared[c] != 0) fail($sformatf("%s %0d after CLEAR", counter_names[c], cleared[c]));
+      if (cleared[5] > (stream.words - cleared_at) / sf_words + 1)
+        fail($sformatf("SUPERFRAMES %0d after CLEAR", cleared[5]));
+      run_words(window_words);
+      counters_now(idle);
+      for (int c = 0; c < 5; c++)
+        if (idle[c] != 0) fail($sformatf("%s %0d on noise after CLEAR", counter_names[c], idle[c]));
+      if (lock_rises != rises) fail("lock on noise-only input");
+
+      // signal again
+      first_signal = stream.words;
+      trg_channel_set_signal(channel, 1.0);
+      trg_channel_set_noise(channel, 24.0);
+      earliest = first_signal + (lock_run - 1) * window_words + K_FLAG;
+      latest = first_signal + (lock_run + loss_run + 2) * window_words + K_FLAG + latency;
+      while (!locked_out) begin
+        @(negedge vif.clk);
+        if (out_words > latest)
+          fail($sformatf("no lock by word %0d with the signal back from word %0d", latest, first_signal));
+      end
+      notes.push_back($sformatf("noise from word %0d, signal from word %0d, lock flag high from word %0d (limits %0d to %0d)",
+                                first_noise, first_signal, rise_word, earliest, latest));
+      if (rise_word < earliest)
+        fail($sformatf("lock flag high from word %0d, before %0d good windows can close", rise_word, lock_run));
+      run_words(window_words);
+      reg_read(REG_STATUS, status);
+      if (!status[0]) fail("STATUS.LOCK clear with the signal back");
+      locked_step("locked again");
+    endtask
+
     // Y turned by pi/8 against X, no phase noise. BPS per polarization
     // follows each, so the BER stays near AWGN theory. Joint sums would leave
     // both polarizations about pi/16 off.
@@ -243,6 +387,13 @@ package trg_tests_slip_pkg;
         "pol_skew": begin
           budget = 100 * longint'(scale) + 100000;
           test_pol_skew();
+        end
+        "slip_idle": begin
+          fork
+            watch_ports();
+            poll_status();
+          join_none
+          test_slip_idle();
         end
         default: super.run_extra(known);
       endcase
