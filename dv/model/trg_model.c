@@ -316,19 +316,13 @@ int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot, int *out
     return 1;
 }
 
-int trg_model_last_fine(void *model, uint32_t *fine, int *est_mode, int *phases)
+uint32_t trg_model_last_rotation(void *model, int *est_mode, int *phases)
 {
     const struct trg_core *core = (const struct trg_core *)model;
-    const struct trg_output *out = &core->last_out;
 
-    memset(fine, 0, 2 * TRG_MAX_LANES);
-    *est_mode = out->est_mode;
-    *phases = out->phases;
-    if (core->out_head == 0)
-        return 0;
-    for (int k = 0; k < 2 * core->lanes; k++)
-        fine[k >> 2] |= (uint32_t)out->fine[k] << (8 * (k & 3));
-    return 1;
+    *est_mode = core->last_out.est_mode;
+    *phases = core->last_out.phases;
+    return core->last_out.fine_used;
 }
 
 uint32_t trg_model_read(void *model, int addr)

@@ -29,11 +29,10 @@ void trg_model_edge(void *model, int rst_n, int presetn, int in_valid,
 int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot,
                   int *out_sof, int *out_lock, int *out_slip);
 
-/* Rotation table index of every symbol of the word that trg_model_pop
- * returned last, one byte per symbol, X lanes first, with the estimation
- * mode and the number of test phases of that word. Returns 0 before the
- * first word. */
-int trg_model_last_fine(void *model, uint32_t *fine, int *est_mode, int *phases);
+/* Rotation table indices that the final derotation used in the word that
+ * trg_model_pop returned last, bit a for index a, with the estimation mode
+ * (0 for an unframed word) and the number of test phases of that word. */
+uint32_t trg_model_last_rotation(void *model, int *est_mode, int *phases);
 
 /* Register read as the block would answer after the last edge. */
 uint32_t trg_model_read(void *model, int addr);

@@ -148,7 +148,7 @@ struct trg_output {
     uint32_t pilot[TRG_PILOT_WORDS];
     int est_mode;
     int phases;
-    uint8_t fine[2 * TRG_MAX_LANES];
+    uint32_t fine_used;
 };
 
 struct trg_core {

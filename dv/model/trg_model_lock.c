@@ -134,7 +134,7 @@ int trg_output_word(struct trg_core *core, int64_t index)
             out->pilot[i >> 5] |= 1u << (i & 31);
         for (int p = 0; p < 2; p++) {
             derotate(core, sym, p);
-            out->fine[p * lanes + i] = (uint8_t)sym->fine[p];
+            out->fine_used |= 1u << (sym->fine[p] & 31);
             int bit = (p * lanes + i) * 16;
             uint32_t field = ((uint32_t)(int)sym->oi[p] & 0xFF) | (((uint32_t)(int)sym->oq[p] & 0xFF) << 8);
             if (data)

@@ -5,7 +5,6 @@ package trg_dpi_pkg;
 
   typedef bit [DATA_BITS-1:0] data_t;
   typedef bit [MAX_LANES-1:0] pilot_t;
-  typedef bit [2*MAX_LANES*8-1:0] fine_t;
 
   // bit-true model
   import "DPI-C" function chandle trg_model_new(int lanes);
@@ -17,8 +16,8 @@ package trg_dpi_pkg;
     chandle model, output data_t out_data, output pilot_t out_pilot, output int out_sof,
     output int out_lock, output int out_slip);
   import "DPI-C" function int unsigned trg_model_read(chandle model, int addr);
-  import "DPI-C" function int trg_model_last_fine(
-    chandle model, output fine_t fine, output int est_mode, output int phases);
+  import "DPI-C" function int unsigned trg_model_last_rotation(
+    chandle model, output int est_mode, output int phases);
 
   // channel
   import "DPI-C" function chandle trg_channel_new(int lanes, int seed);

@@ -159,16 +159,15 @@ package trg_monitor_pkg;
       if (bps_word) seen.bps[bps_combo(active_mode, active_bps)] = 1'b1;
     endfunction
 
-    // rotation table index of every output symbol, from the model's fine
-    // index; groups are pilot and BPS with 8 and 16 phases, then blind
+    // rotation table indices of the word, from the model's fine index; groups
+    // are pilot and BPS with 8 and 16 phases, then blind
     function void count_rotation();
-      fine_t fine;
-      int    est;
-      int    phases;
-      int    group;
-      if (trg_model_last_fine(board.model, fine, est, phases) == 0 || est == 0) return;
-      group = (est >= 2 ? 2 : 0) + (phases == 16 ? 1 : 0);
-      for (int k = 0; k < 2 * board.lanes; k++) seen.rotation[group][fine[k*8+:5]] = 1'b1;
+      int        est;
+      int        phases;
+      bit [31:0] used;
+      used = trg_model_last_rotation(board.model, est, phases);
+      if (est == 0) return;
+      seen.rotation[(est >= 2 ? 2 : 0)+(phases == 16 ? 1 : 0)] |= used;
     endfunction
 
     // output flags, once the scoreboard has matched them with the model
