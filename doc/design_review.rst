@@ -94,13 +94,19 @@ First round
        counters.
      - major
      - Pilot floor, counting only while locked, and a clear command.
-     - ``slip_floor_words`` and ``slip_floor_edge`` (the floor),
+     - ``slip_blind_idle``: lock in blind mode at S = 32, then all-zero
+       input, AWGN alone at the signal's power and the signal again. The
+       slip, corrected-symbol and lock-loss counters may not move while the
+       lock flag is low, although the noise raises slip flags, CLEAR must
+       zero them, lock must fall after LOSS_RUN bad windows and return
+       with the signal, and a step is counted while locked.
+       ``slip_pb_idle`` is the same in pilot and BPS mode.
+       ``slip_floor_words`` and ``slip_floor_edge`` (the floor),
        ``slip_counted`` and ``regs_counters_idle`` (counting while locked
        only), ``regs_counters_idle`` and ``regs_collisions`` (CLEAR).
-     - Pass at LANES = 16. No test feeds all-zero or noise-only input in
-       blind mode, where the slips of the finding arose.
-       ``regs_counters_idle`` and ``regs_lock_zero`` run in pilot-only
-       mode, which declares no slips.
+     - Pass at LANES = 16, and with seeds 1 to 8. In blind mode the
+       unlocked stretch carries 39 to 58 slip flags per polarization and
+       no count.
    * - 7
      - After a long noise-only stretch the loop integrator walked to about
        1 GHz and settled on an alias when signal returned at +200 MHz and
@@ -152,12 +158,16 @@ First round
      - minor
      - One 32-entry table in pi/64 steps shared by BPS and the final
        derotation.
-     - ``bps_walk`` and the ``bps_*`` tests, which run all 144 BPS settings
-       with every symbol compared with the model. ``rotation_table`` runs
-       in pilot-only mode, where the final derotation uses index 16
-       only.
-     - Pass at LANES = 16. ``make coverage`` counts all 144 settings. The
-       table entries chosen are not counted.
+     - ``rotation_sweep_pb`` and ``rotation_sweep_blind``: the skew of Y
+       against X swept over a quarter turn with 8 and with 16 test phases,
+       so that the final derotation uses every test angle of its span,
+       with every symbol compared with the model. The rotation bins of
+       ``make coverage`` count the table index of every output symbol.
+     - Pass at LANES = 16, and with seeds 1 to 8. Each sweep uses exactly
+       the test angles of its setting, and ``make coverage`` counts all 48
+       bins, the 24 angles of the four settings. ``bps_walk_gaps`` and
+       ``bps16_walk_gaps`` reach all 48 as well. Entries 1, 3, 5, 7, 25, 27,
+       29 and 31 are no test angle and are never used.
    * - 12
      - After a restart the first word's estimate differences span 192
        symbols, which needed a divide.

@@ -276,6 +276,15 @@ Test plan
      - Pilot marks, pilot symbols and the power registers.
    * - ``rotation_table``
      - Phases swept through the final derotation.
+   * - ``rotation_sweep``
+     - Y turned against X by a skew that sweeps a quarter turn in steps of
+       pi/256, first with 8 and then with 16 test phases, per-polarization
+       BPS and pilot averaging on, 16QAM at 20 dB. The pilot stage leaves X
+       and Y at minus and plus half the skew in pilot and BPS mode
+       (``rotation_sweep_pb``), and blind mode leaves Y at the common phase
+       plus the skew (``rotation_sweep_blind``), so each sweep reaches every
+       test angle of its span. The final derotation must use exactly the
+       test angles of each setting, and the BER must stay below 2e-2.
    * - ``ber_awgn``, ``awgn``
      - BER against AWGN theory with phase noise off, for each format in
        pilot-only, pilot and BPS, and blind mode. The SNR penalty must stay
@@ -290,6 +299,20 @@ Test plan
    * - ``counters_idle``
      - All-zero and noise-only input leave the counters unchanged while out
        of lock.
+   * - ``slip_idle``
+     - Lock on 16QAM at 24 dB and S = 32 with the default LOCK register, then
+       all-zero input, then AWGN alone at the signal's power, then the signal
+       again, in blind mode (``slip_blind_idle``) and in pilot and BPS mode
+       (``slip_pb_idle``). The lock flag must fall between LOSS_RUN - 1 and
+       LOSS_RUN + 1 windows plus K_FLAG words after the first zero word. It
+       must rise again no earlier than LOCK_RUN - 1 windows plus K_FLAG words
+       after the signal returns, and no later than LOCK_RUN + LOSS_RUN + 2
+       windows plus K_FLAG and LATENCY words, which leaves room for one loop
+       reinitialization. While it is low, the slip, corrected-symbol
+       and lock-loss counters must not move and CLEAR must zero them. In
+       blind mode the unlocked stretch must carry slip flags, and a
+       quarter-turn step before the idle input and after the return must be
+       counted, which pilot and BPS mode must not do.
    * - ``resets``
      - Each reset alone, both together and overlapping, with an access in the
        first cycle after each.
@@ -1027,8 +1050,9 @@ Coverage
 ``make coverage`` reads the logs and coverage data that ``make test`` leaves
 in ``$(BUILD)/logs`` and counts only the passing tests. It fails when a log or
 a data file of a passing test is missing or cannot be read, when a functional
-bin or a BPS combination is never hit, and when fewer than 90 % of the RTL
-lines or branches are reached.
+bin, a BPS combination or a rotation bin is never hit, when a rotation index
+outside the test angles of its setting appears, and when fewer than 90 % of
+the RTL lines or branches are reached.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1050,10 +1074,25 @@ acquisitions at the output. The regression hits all 35 bins and all 144 BPS
 combinations. The reserved estimation-mode and spacing codes on framed words
 come from ``reserved_codes``.
 
+The line also records which entries of the rotation table the final
+derotation used. For every output symbol of a framed word in pilot and BPS
+mode or in blind mode, the bit-true model gives the fine index, which is the
+table index, and the monitor marks it under the span and number of test
+phases of the word. The bins are the test angles of each setting: 8 and 16
+in pilot and BPS mode (indices 8 to 22 in steps of 2, and 8 to 23), 8 and 16
+in blind mode (0 to 28 in steps of 4, and 0 to 30 in steps of 2). These are
+48 bins over 24 distinct entries. Entries 1, 3, 5, 7, 25, 27, 29 and 31 are
+no test angle of any setting and are never used. The regression hits all 48
+bins. ``rotation_sweep_pb`` hits the 24 bins of pilot and BPS mode and
+``rotation_sweep_blind`` the 24 of blind mode, each test failing unless it
+uses exactly those. ``bps_walk_gaps`` and ``bps16_walk_gaps`` hit all 48 as
+well.
+
 A log without exactly one ``COVER`` line, or with a line that cannot be
 read, fails the target. ``scripts/coverage.py`` prints every bin with its
-count and the number of tests that hit it, and a grid of the 144 BPS
-combinations.
+count and the number of tests that hit it, a grid of the 144 BPS
+combinations, and a grid of the rotation bins with the number of tests that
+hit each.
 
 Code coverage
 ~~~~~~~~~~~~~
@@ -1096,7 +1135,7 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16 on the RTL of this revision, over the 126 passing runs of the
+LANES = 16 on the RTL of this revision, over the 130 passing runs of the
 regression (the four known failures are not counted).
 
 .. list-table:: Code coverage of ``rtl/``
