@@ -105,7 +105,7 @@ First round
        ``slip_counted`` and ``regs_counters_idle`` (counting while locked
        only), ``regs_counters_idle`` and ``regs_collisions`` (CLEAR).
      - Pass at LANES = 16, and with seeds 1 to 8. In blind mode the
-       unlocked stretch carries 39 to 58 slip flags per polarization and
+       unlocked stretch carries 38 to 58 slip flags per polarization and
        no count.
    * - 7
      - After a long noise-only stretch the loop integrator walked to about

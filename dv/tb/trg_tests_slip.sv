@@ -272,6 +272,9 @@ package trg_tests_slip_pkg;
       run_words(window_words);
       locked_step("locked, before the idle input");
 
+      // the idle input and the signal start at a seeded point of their window
+      run_words(trg_rng_below(setup, window_words));
+
       // all-zero input
       first_zero = stream.words;
       trg_channel_set_signal(channel, 0.0);
@@ -325,6 +328,7 @@ package trg_tests_slip_pkg;
       for (int c = 0; c < 5; c++)
         if (idle[c] != 0) fail($sformatf("%s %0d on noise after CLEAR", counter_names[c], idle[c]));
       if (lock_rises != rises) fail("lock on noise-only input");
+      run_words(trg_rng_below(setup, window_words));
 
       // signal again
       first_signal = stream.words;
