@@ -159,6 +159,7 @@ int trg_pop_output(struct trg_core *core, struct trg_output *output, uint32_t *d
     if (core->outputs[slot].release_edge > core->edge)
         return 0;
     *output = core->outputs[slot];
+    core->last_out = *output;
     if (data && core->out_data)
         memcpy(data, &core->out_data[slot * TRG_DATA_WORDS], TRG_DATA_WORDS * sizeof(uint32_t));
     if (sym && core->out_sym)
@@ -313,6 +314,15 @@ int trg_model_pop(void *model, uint32_t *out_data, uint32_t *out_pilot, int *out
     *out_lock = output.lock;
     *out_slip = output.slip;
     return 1;
+}
+
+uint32_t trg_model_last_rotation(void *model, int *est_mode, int *phases)
+{
+    const struct trg_core *core = (const struct trg_core *)model;
+
+    *est_mode = core->last_out.est_mode;
+    *phases = core->last_out.phases;
+    return core->last_out.fine_used;
 }
 
 uint32_t trg_model_read(void *model, int addr)
