@@ -1,5 +1,40 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+# OpenSTA gives every port input delay a tag of its own but hashes these tags
+# alike, so the arrival search grows with the square of the number of
+# constrained inputs and does not finish on the 53,321 inputs of
+# trg_bps_window. Each input delay is therefore timed as a path delay from its
+# port, one per distinct value. With one clock and rising-edge registers the
+# required times stay the same.
+proc port_delays_as_path_delays { sdc_in sdc_out } {
+  set format {set_input_delay %s -clock [get_clocks {%[^\}]}] -%s -add_delay [get_ports {%[^\}]}]%n}
+  array set ports {}
+  set in [open $sdc_in]
+  set out [open $sdc_out w]
+  while { [gets $in line] >= 0 } {
+    if { [scan $line $format value clock bound port end] == 5 && $end == [string length $line]
+         && ($bound == "min" || $bound == "max") } {
+      lappend ports([list $clock $bound $value]) $port
+    } else {
+      puts $out $line
+    }
+  }
+  close $in
+
+  foreach key [lsort [array names ports]] {
+    lassign $key clock bound value
+    set names $ports($key)
+    if { $bound == "max" } {
+      puts $out "set_max_delay \[expr {\[get_property \[get_clocks {$clock}\] period\] - $value}\] -from \[get_ports {$names}\]"
+    } else {
+      puts $out "set_min_delay [expr {-$value}] -from \[get_ports {$names}\]"
+    }
+  }
+  close $out
+}
+
+port_delays_as_path_delays $::env(RESULTS_DIR)/1_synth.sdc $::env(RESULTS_DIR)/1_synth_sta.sdc
+load_design 1_synth.odb 1_synth_sta.sdc
 
 set report_dir $::env(TRG_REPORT_DIR)
 
