@@ -157,12 +157,46 @@ def pnr_table(work_dir, unit):
     return 0 if reached == "finish" and not missing else 1
 
 
+def glue_table(work_dir, lanes):
+    """Mapped cells of the trg_bps glue from the Yosys statistics."""
+    cells = flops = 0
+    area = None
+    try:
+        wall, peak = flow_usage(os.path.join(work_dir, "glue_time.txt"))
+        with open(os.path.join(work_dir, "mapped.stat")) as report:
+            for line in report:
+                line = re.sub(r"^\[[0-9.]+\] ", "", line).strip()
+                match = re.match(r"(\d+)\s+\S+\s+(\w+_ASAP7_75t_R)$", line)
+                if match:
+                    cells += int(match.group(1))
+                    if match.group(2).startswith("DFF"):
+                        flops += int(match.group(1))
+                match = re.match(r"Chip area for module .*: ([0-9.]+)$", line)
+                if match:
+                    area = number(match.group(1))
+        if cells == 0 or area is None:
+            raise ValueError("mapped.stat: no cells or no area")
+    except (OSError, ValueError) as error:
+        print("bps glue LANES=%s failed or unparsable: %s" % (lanes, error))
+        return 1
+    phases = 2 * int(lanes) * 16
+    rows = [("lanes", "cells", "flops", "area_um2", "per_lane_phase", "wall", "peak_mb"),
+            (lanes, "%d" % cells, "%d" % flops, "%.0f" % area, "%.0f" % (cells / phases),
+             clock(wall), "%.0f" % peak)]
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
+    for row in rows:
+        print("  ".join(row[i].ljust(widths[i]) for i in range(len(row))).rstrip())
+    return 0
+
+
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "synth":
         return synth_table(sys.argv[2], sys.argv[3:])
     if len(sys.argv) == 4 and sys.argv[1] == "pnr":
         return pnr_table(sys.argv[2], sys.argv[3])
-    print("usage: summary.py synth DIR UNIT... | pnr DIR UNIT")
+    if len(sys.argv) == 4 and sys.argv[1] == "glue":
+        return glue_table(sys.argv[2], sys.argv[3])
+    print("usage: summary.py synth DIR UNIT... | pnr DIR UNIT | glue DIR LANES")
     return 2
 
 

@@ -28,7 +28,7 @@ unit_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter $(2),$(1)),$(3),$(4)))
 syn_lanes = $(call unit_lanes,$(1),trg_bps,$(SYN_BPS_LANES),$(SYN_LANES))
 pnr_lanes = $(call unit_lanes,$(1),$(PNR_SMALL_UNITS),$(PNR_SMALL_LANES),$(PNR_LANES))
 
-.PHONY: synth pnr
+.PHONY: synth synth-bps-glue pnr
 
 synth:
 	@mkdir -p $(SYN_DIR)
@@ -48,6 +48,34 @@ $(SYN_DIR)/%/sta.txt: $(SYN_SRC)
 		WORK_HOME=$(@D) $(SYN_FLOW_ARGS) TRG_REPORT_DIR=$(@D) RUN_SCRIPT=$(abspath syn/sta.tcl) \
 		RUN_LOG_NAME_STEM=sta run > $(@D)/sta.log 2>&1 || (tail -n 20 $(@D)/sta.log; exit 1)
 	@test -s $@ || (echo "no STA summary for $*"; exit 1)
+
+# trg_bps with its three group modules as black boxes, mapped by plain Yosys
+# against the slow-corner libraries: make synth-bps-glue SYN_LANES=64
+BPS_GLUE_DIR = $(SYN_DIR)/trg_bps_glue_l$(SYN_LANES)
+BPS_GLUE_TOP = trg_bps\$$trg_bps_flat.u_unit
+BPS_GLUE_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_
+BPS_GLUE_LIBS = $(addprefix -liberty $(BPS_GLUE_NLDM),AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+
+synth-bps-glue:
+	@rm -rf $(BPS_GLUE_DIR); mkdir -p $(BPS_GLUE_DIR)
+	@echo "bps glue LANES=$(SYN_LANES)"
+	@/usr/bin/time -v -o $(BPS_GLUE_DIR)/glue_time.txt yosys -q -t -d -l $(BPS_GLUE_DIR)/glue.log -p "\
+		read_slang -f $(RTL_F) syn/wrap/trg_flat_pkg.sv syn/wrap/trg_bps_flat.sv \
+		  --top trg_bps_flat -G LANES=$(SYN_LANES) --keep-hierarchy \
+		  $(addprefix --blackboxed-module ,trg_bps_group trg_bps_window trg_bps_pick); \
+		hierarchy -top $(BPS_GLUE_TOP); \
+		synth -top $(BPS_GLUE_TOP) -flatten -run :fine; \
+		tee -o $(BPS_GLUE_DIR)/coarse.stat stat; \
+		synth -top $(BPS_GLUE_TOP) -flatten -run fine:; \
+		dfflibmap -liberty $(BPS_GLUE_NLDM)SEQ_RVT_SS_nldm_220123.lib; \
+		abc $(BPS_GLUE_LIBS); \
+		opt_clean; \
+		tee -o $(BPS_GLUE_DIR)/mapped.stat stat $(BPS_GLUE_LIBS)" \
+		> $(BPS_GLUE_DIR)/glue.out 2>&1 || (tail -n 20 $(BPS_GLUE_DIR)/glue.log; exit 1)
+	@python3 syn/summary.py glue $(BPS_GLUE_DIR) $(SYN_LANES) > $(BPS_GLUE_DIR)/summary.txt; \
+		status=$$?; cat $(BPS_GLUE_DIR)/summary.txt; exit $$status
 
 # one unit at a time: make pnr UNIT=trg_comp
 pnr:
