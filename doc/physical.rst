@@ -105,6 +105,22 @@ raises the peak memory of the synthesis step at LANES = 4 (eight tables) from
 0.56 GB to 0.94 GB and exceeds 3.5 GB at LANES = 16 (32 tables). With 2,000
 the LANES = 16 run peaks at 2.2 GB.
 
+The timing step reads the constraints as the synthesis step writes them back,
+with one input delay for every input bit. OpenSTA keeps a search tag for each
+input delay and hashes these tags alike, so the arrival search grows with the
+square of the number of constrained inputs. On the netlist of
+``trg_bps_window`` at LANES = 256, which has 53,321 inputs, the search takes
+90 s with 6,000 of them constrained and 498 s with 12,000, and it had not
+finished after 50 minutes with all of them. The timing step therefore turns
+the input delays into path delays from the ports, grouped by value: a
+``set_max_delay`` of the period less the maximum input delay and a
+``set_min_delay`` of the negated minimum input delay. With one clock and
+rising-edge registers the required times do not change, and the search of
+that netlist takes 14 s. The reports and figures of trg_csr and of
+trg_fo_track at LANES = 256 are identical with either form. An input path is
+reported from its port without a launching clock, against a ``max_delay`` or
+``min_delay`` required time.
+
 The results go to ``$(BUILD)/syn``:
 
 .. list-table::
@@ -632,18 +648,74 @@ carry-propagate add of every window sum and the selection of the run taps.
 The lane alone is about twice the budget, so the budget is not met with the
 widths of the model (known issue).
 
-The glue of the unit was read the same way with ``--keep-hierarchy``, with
-the three group modules as black boxes (``--blackboxed-module``) and with
-``trg_bps`` as the top, so the delay lines of the unit are counted and the
-wrapper registers are not. At LANES = 16 it maps to 132,653 cells
-(23,118 um2), 46,923 of them flip-flops, in 4 min 49 s at 0.56 GB. That is
-259 cells per lane-phase at LANES = 16, where every group is a leading group
-and the sums of three look-ahead words are held with their gating for
-visibility and restart. At LANES = 256 the held sums shrink to two leading
-groups and two context groups per word, and the glue is dominated by the
-word delay line (about 10 flip-flops per lane-phase, a count from the RTL).
-The same run at LANES = 256 was stopped after 21 minutes, still in the
-coarse script at 0.46 GB, so the glue has no figure at full size.
+The glue of the unit is mapped by ``make synth-bps-glue
+SYN_LANES=<lanes>``. It reads ``trg_bps`` with ``--keep-hierarchy`` and the
+three group modules as black boxes (``--blackboxed-module``) and takes the
+rest through the same plain Yosys script, so the delay lines of the unit are
+counted and the wrapper registers are not. It prints the mapped cells,
+flip-flops, area, cells per lane-phase, wall time and peak memory, and fails
+when Yosys fails or a report is missing. Results go to
+``$(BUILD)/syn/trg_bps_glue_l<lanes>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Cells
+     - Flip-flops
+     - Area (um2)
+     - Cells per lane-phase
+     - Wall time
+     - Peak memory
+   * - 16
+     - 132,653
+     - 46,923
+     - 23,118
+     - 259
+     - 0:02:02
+     - 550 MB
+   * - 64
+     - 130,063
+     - 53,444
+     - 24,624
+     - 64
+     - 0:03:10
+     - 714 MB
+   * - 128
+     - 152,510
+     - 75,432
+     - 32,674
+     - 37
+     - 0:07:53
+     - 1,154 MB
+   * - 256
+     - 197,510
+     - 119,456
+     - 48,798
+     - 24
+     - 0:38:41
+     - 1,612 MB
+
+The rows at 16, 64 and 128 lanes were measured by the target, the row at
+256 by the same Yosys commands run outside make under a 4 GB memory limit.
+At LANES = 16 every group is a leading group, and the sums of three
+look-ahead words are held with their gating for visibility and restart.
+From LANES = 64 on the held sums shrink to two leading groups and two
+context groups per word, and the glue is dominated by the delay lines of
+the word. At LANES = 256 three in five of its cells are flip-flops (about
+15 per lane-phase, 89 % of the area). With the glue the unit comes to about
+1,532 cells per lane-phase, the glue mapped by plain Yosys and the group
+modules by the flow.
+
+The wall time grows much faster than the glue. The coarse script takes 2 to
+4 minutes at LANES = 64 and 128 and 29 minutes at 256, where every pass over
+the flattened glue (1.8 million wire bits) is 8 to 12 times slower than at
+128 for less than twice the logic. Summed in wall time over the coarse
+script in two runs of the same commands, ``opt_clean`` takes 82 s at
+LANES = 128 and 735 s at 256, ``opt_expr`` 22 s and 249 s, ``check`` 53 s
+and 192 s and ``fsm_detect`` 10 s and 129 s. Keeping the hierarchy through the script did
+not shorten the run at LANES = 128 (10 min 55 s), and mapping to gates
+before the opt passes made each ``opt_clean`` slower (27 s against 5 s).
 
 Each group module has a registered wrapper of its own
 (``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
@@ -652,9 +724,7 @@ SYN_LANES=256`` maps and times the three modules at their LANES = 256
 parameters with every boundary registered. Timed this way the window path
 misses the gating of the glue in front of it, one AND gate per bit, and
 the wire from the context and look-ahead registers, which at LANES = 256
-spans up to three groups. The timing step of the window run had not
-finished after 30 minutes when this revision was written, so the window has
-a cell count and no slack.
+spans up to three groups.
 
 .. list-table::
    :header-rows: 1
@@ -687,13 +757,21 @@ a cell count and no slack.
      - 298,687
      - 583
      - 29,501
-     - not finished
-     - 0:13:27 (synthesis)
+     - 193.1
+     - 0:16:59
      - 7,097 MB
      - ``make synth SYN_UNITS=trg_bps_window``
 
 Through the flow the three modules come to 794 + 583 + 131 = 1,508 cells per
 lane-phase at LANES = 256 before the glue.
+
+The window row was synthesized with ``SYN_CORES=6`` in 13 min 27 s at a peak
+of 7,097 MB, and its slack was taken by the timing step of ``make synth``
+(``syn/sta.tcl``) on the netlist of that run, with two threads, in
+3 min 32 s at a peak of 1,806 MB. Total negative slack is zero. The worst
+path runs from the wrapper register of the window size (``window``) through
+the tap selection and the carry-save rows to the final add of a window sum
+(polarization 1, lane 13, phase 1, bit 11).
 
 The group run, with ``SYN_LANES=256`` and ``SYN_CORES=6``, maps the 32 lanes
 inside the group, so its 794 cells per lane-phase include the lanes. It is
@@ -701,8 +779,8 @@ larger than the plain Yosys figure below (547), because the flow maps with its
 own area script. Its worst path runs from the reduced symbol of a lane to the
 pilot sign register of the group, and total negative slack is zero.
 
-The stages of the lane, the group and the window were also timed outside the
-flow, because the window has no flow result. The group was read with
+The stages of the lane and the group were also timed outside the flow. The
+group was read with
 its lanes as black boxes (``--blackboxed-module trg_bps_lane``), mapped as
 the flow maps it (``techmap``, then ``abc`` with the flow's area script and
 ``-D 1706.7``), and its register-to-register paths were timed by OpenSTA at
@@ -712,13 +790,6 @@ and timed the same way on its own. Its rotation stage, from the reduced
 symbol to the slicer error registers, has a slack of +458 ps, and the squared
 distance leaves the lane 1,002 ps after the clock edge. The joint add and the
 gating that follow it in the group were not timed together with the lane.
-The window was mapped the same way with two test phases in place of 16,
-because the timing run of the full module did not finish within 20 minutes.
-With its inputs 105 ps and its outputs 25 ps inside the clock period its
-worst slack is +272 ps, on a path from the window size through the tap
-selection and the final add. At 16 phases the window size and the other
-controls drive eight times the load, and the gating of the glue and the wire
-from the context registers are not included.
 
 The group without its lanes maps to 79,825 cells (11,600 flip-flops) with
 the plain Yosys script above, and to 114,760 cells with the flow's area
@@ -747,16 +818,16 @@ up as follows:
      - 131
      - ``make synth SYN_UNITS=trg_bps_pick``, 67,153 per instance
    * - Glue
-     - ``-``
-     - ``-``
-     - Not measured at LANES = 256
-   * - Unit without glue
-     - 7,794,752
-     - 952
+     - 197,510
+     - 24
+     - Plain Yosys, the commands of ``make synth-bps-glue``
+   * - Unit
+     - 7,992,262
+     - 976
      - Sum of the rows above
 
-Before the glue is counted the unit is already more than twice its ceiling
-(known issue).
+The unit is more than twice its ceiling, and the glue adds less than 3 % to
+it (known issue).
 
 Layout
 ------
@@ -887,12 +958,18 @@ The following were not run, so no figure above stands for them:
 - ``make synth`` for trg_comp at LANES = 256 on the current RTL. Its row
   above comes from the RTL before the three-product derotation and the
   shorter hold.
-- ``make synth`` for the whole trg_bps at any lane count, and the timing
-  step of ``trg_bps_window`` at LANES = 256, so the window has no slack. The window stage is timed only at two test phases outside the flow.
-  From the flow figures above the unit is about 12.4 million cells at
-  LANES = 256 before the glue, beyond the size that the flow times in memory on this
-  machine, so at that size it is timed per group module.
-- The glue of trg_bps at LANES = 256 (see above).
+- ``make synth`` for the whole trg_bps at any lane count. From the flow
+  figures above the unit is about 12.6 million cells at LANES = 256 with
+  the glue, beyond the size that the flow times in memory on this machine,
+  so at that size it is timed per group module.
+- Timing of the trg_bps glue. ``make synth-bps-glue`` counts its cells
+  only, and the paths from the glue into the window module (gating and the
+  wire from the context registers) are not timed.
+- ``make synth SYN_UNITS=trg_bps_window SYN_LANES=64``. With
+  ``SYN_CORES=2`` under a 5 GB memory limit, ABC failed at that limit after
+  14 min 20 s. The window module has the same logic at LANES = 64 as at 256,
+  because the lane count changes only the width of its group index, of
+  which it uses the two low bits.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
 - ``make pnr`` for trg_ingress, trg_interp, trg_bps, trg_slip and trg_comp.
