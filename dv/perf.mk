@@ -27,6 +27,12 @@ PERF_SLIP_RUNS = $(foreach m,$(PERF_MODES),$(foreach a,$(PERF_SLIPS),$(foreach w
 	4$(call perf_field,$(m),2)$(call perf_field,$(a),2)$(w)$(call perf_field,$(j),2):$\
 	+EST=$(call perf_field,$(m),2),+SLIDING=$(call perf_field,$(a),2),+WINDOW=$(w),+JOINT=$(call perf_field,$(j),2)))))
 
+# Blind 64QAM runs on seven more seeds, because its penalty depends on where
+# the residual carrier falls between two test angles, and that changes with
+# the seed.
+PERF_AWGN_SEEDS = 319 320 321 322 323 324 325
+PERF_AWGN_SEED_RUNS = $(foreach s,$(PERF_AWGN_SEEDS),awgn_64qam_blind_s$(s):awgn:$(s):+FORMAT=2,+EST=2,+STRICT)
+
 # label, test, seed, plusargs
 PERF_RUNS = \
 	rsnr_pb_100k:rsnr_cost:301:+EST=1,+LINEWIDTH=100e3,+CD=0,+SNR_LOW=13.75,+SNR_STEP=0.25,$(PERF_RSNR) \
@@ -41,7 +47,8 @@ PERF_RUNS = \
 	awgn_64qam_pb:awgn:315:+FORMAT=2,+EST=1,+STRICT \
 	awgn_qpsk_blind:awgn:316:+FORMAT=0,+EST=2,+STRICT \
 	awgn_16qam_blind:awgn:317:+FORMAT=1,+EST=2,+STRICT \
-	awgn_64qam_blind:awgn:318:+FORMAT=2,+EST=2,+STRICT
+	awgn_64qam_blind:awgn:318:+FORMAT=2,+EST=2,+STRICT \
+	$(PERF_AWGN_SEED_RUNS)
 
 PERF_SELECTED = $(shell printf '%s\n' $(PERF_RUNS) | grep -E '^[^:]*($(PERF_SELECT))')
 

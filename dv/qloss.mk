@@ -69,3 +69,36 @@ pilot-noise: $(PILOT_NOISE_PROGRAM)
 	@awk '{ printf "%-6s %-3s %-4s %-7.3f %-8.3f %-10.3f %-9.3f %-13.3f %.2e %.2e      %.2e %.2e %.2e\n", \
 		$$2, $$4, $$6, $$9, $$11, $$13, $$15, $$17, $$21, $$23, $$29, $$31, $$33 }' $(PILOT_NOISE_DIR)/results
 	@test $$(wc -l < $(PILOT_NOISE_DIR)/results) -eq $(words $(PILOT_NOISE_RUNS))
+
+# Blind 64QAM with phase noise off, both models on one channel per run, 16
+# phases, joint sliding 32, S = 32 and 16 words per superframe as in the AWGN
+# test. A run is LANES:LOOP:seed:carrier (rad). LOOP 0 stops the loop, so the
+# coarse phase stays 0 and the carrier sits 0 to pi/64 from the test angle
+# 5pi/32. With the loop on (0xa51) the carrier is the 0.5 rad of the AWGN test.
+BLIND_GRID_WORDS ?= 4000
+BLIND_GRID_SEEDS ?= 318 319 320 321 322 323 324 325
+BLIND_GRID_RUNS ?= 16:0:1:0.490874 16:0:1:0.503146 16:0:1:0.515418 16:0:1:0.527689 \
+	16:0:1:0.539961 256:0:1:0.539961 \
+	$(foreach l,16 256,$(foreach s,$(BLIND_GRID_SEEDS),$(l):0xa51:$(s):0.5))
+BLIND_GRID_DIR = $(QLOSS_BUILD)/blind
+
+.PHONY: blind-grid
+
+blind-grid: $(PILOT_NOISE_PROGRAM)
+	@mkdir -p $(BLIND_GRID_DIR)
+	@rm -f $(BLIND_GRID_DIR)/*.log
+	@printf '%s\n' $(BLIND_GRID_RUNS) | xargs -P $(QLOSS_JOBS) -L 1 sh -c '\
+		set -- $$(echo $$0 | tr : " "); log=$(BLIND_GRID_DIR)/l$$1-loop$$2-s$$3-$$4.log; \
+		$(PILOT_NOISE_PROGRAM) -f 64qam -m blind -L $$1 -g $$2 -s $$3 -o $$4 -l 0 -d 0 -F 16 \
+			-n $$(( $(BLIND_GRID_WORDS) * 256 / $$1 )) > $$log 2>&1 || { echo "FAIL $$log"; tail -1 $$log; }'
+	@cat $(BLIND_GRID_DIR)/*.log | grep '^offset ' | sort -k7,7 -k5,5n -k9,9n -k11,11n \
+		> $(BLIND_GRID_DIR)/results
+	@echo "blind 64QAM, phase noise off, each pair bit-true and double: mean coarse phase and offset of"
+	@echo "the residual carrier from the nearest test angle in rad, derotation error variance in rad^2"
+	@echo "over the symbols within pi/4, penalty at BER 1e-2 in dB"
+	@printf '%-5s %-5s %-4s %-7s %-15s %-15s %-17s %-9s %-9s %-9s %-9s %s\n' lanes loop seed carrier \
+		coarse offset variance wrong slips corrected detector penalty
+	@awk '{ printf "%-5s %-5s %-4s %-7s %7.4f %7.4f %7.4f %7.4f %.2e %.2e %4s %-4s %4s %-4s %4s %-4s %4s %-4s %.3f %.3f\n", \
+		$$5, $$7, $$9, $$11, $$15, $$16, $$18, $$19, $$21, $$22, $$24, $$25, $$27, $$28, $$30, $$31, \
+		$$33, $$34, $$39, $$40 }' $(BLIND_GRID_DIR)/results
+	@test $$(wc -l < $(BLIND_GRID_DIR)/results) -eq $(words $(BLIND_GRID_RUNS))

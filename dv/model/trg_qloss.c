@@ -8,8 +8,6 @@
 #include "trg_model.h"
 #include "trg_model_core.h"
 
-#define LANES 256
-#define SETTLE_WORDS 8
 #define MAX_POINTS 12
 #define TARGET_BER 1e-2
 #define TAPS 0x48000000u
@@ -35,6 +33,10 @@ struct run {
     int joint;
     int pol_avg;
     int spacing;
+    int lanes;
+    int sf_words;
+    int settle;
+    uint32_t loop;
     double phase;
     double linewidth;
     double dispersion;
@@ -52,6 +54,18 @@ struct phase_stats {
     double square[MAX_POINTS][MAX_SPACING];
 };
 
+/* total derotation error of the payload after the search and the quadrant,
+ * and the slips the model reported, per point */
+struct search_stats {
+    double symbols;
+    double square;
+    double wrong;
+    double slips;
+    double corrected;
+    double coarse;
+    double coarse_square;
+};
+
 /* the two channels of a run share the seed, so both models see the same
  * noise */
 struct path {
@@ -64,8 +78,9 @@ struct path {
     long point_start[MAX_POINTS];
     const struct run *run;
     struct phase_stats *phase;
+    struct search_stats search[MAX_POINTS];
     uint32_t out[TRG_DATA_WORDS];
-    double sym[4 * LANES];
+    double sym[4 * TRG_MAX_LANES];
 };
 
 static int lookup(const char *text, const char *const *names, int count)
@@ -88,10 +103,10 @@ static void edge(struct path *path, int rst_n, int valid, int sof, const uint32_
 
 /* the double output is floored onto the integer grid, which keeps every
  * decision of the demapper because its thresholds are integers */
-static void pack(const double *sym, uint32_t *data)
+static void pack(const double *sym, int lanes, uint32_t *data)
 {
     memset(data, 0, sizeof(uint32_t) * TRG_DATA_WORDS);
-    for (int k = 0; k < 2 * LANES; k++) {
+    for (int k = 0; k < 2 * lanes; k++) {
         int component[2];
         for (int c = 0; c < 2; c++) {
             double v = floor(sym[2 * k + c]);
@@ -106,7 +121,7 @@ static int point_of(const struct path *path, long index)
 {
     for (int k = path->points - 1; k >= 0; k--)
         if (index >= path->point_start[k])
-            return index >= path->point_start[k] + SETTLE_WORDS ? k : -1;
+            return index >= path->point_start[k] + path->run->settle ? k : -1;
     return -1;
 }
 
@@ -122,8 +137,8 @@ static void add_phase_errors(struct path *path, long index)
 
     if (point < 0 || !word->framed || word->index != index)
         return;
-    for (int i = 0; i < LANES; i++) {
-        const struct trg_sym *sym = trg_sym_at(core, index * LANES + i);
+    for (int i = 0; i < run->lanes; i++) {
+        const struct trg_sym *sym = trg_sym_at(core, index * run->lanes + i);
         if (sym->pilot)
             continue;
         long t = (word->position + i + run->spacing / 2) % run->spacing;
@@ -140,6 +155,45 @@ static void add_phase_errors(struct path *path, long index)
     }
 }
 
+/* With the search on and phase noise off, the whole derotation is the coarse
+ * phase, the test angle and the quadrant. A symbol more than pi/4 off the carrier lies in the
+ * wrong quadrant, so it is counted apart and left out of the square. */
+static void add_search_errors(struct path *path, long index)
+{
+    const struct trg_core *core = path->model;
+    const struct trg_word *word = trg_word_at(core, index);
+    const struct run *run = path->run;
+    int point = point_of(path, index);
+
+    if (point < 0 || !word->framed || word->index != index)
+        return;
+    struct search_stats *stats = &path->search[point];
+    stats->slips += word->slip_events[0] + word->slip_events[1];
+    stats->corrected += word->corrected[0] + word->corrected[1];
+    for (int i = 0; i < run->lanes; i++) {
+        const struct trg_sym *sym = trg_sym_at(core, index * run->lanes + i);
+        if (sym->pilot)
+            continue;
+        for (int p = 0; p < 2; p++) {
+            double cross = sym->rq[p] * sym->ci[p] - sym->ri[p] * sym->cq[p];
+            double dot = sym->ri[p] * sym->ci[p] + sym->rq[p] * sym->cq[p];
+            if (cross == 0 && dot == 0)
+                continue;
+            double coarse = remainder(atan2(cross, dot), 2.0 * TRG_PI);
+            double angle = coarse + (sym->fine[p] - 16) * TRG_PI / 64 +
+                           (sym->quad[p] & 3) * TRG_PI / 2;
+            double error = remainder(angle - run->phase, 2.0 * TRG_PI);
+            stats->symbols += 1;
+            stats->coarse += coarse;
+            stats->coarse_square += coarse * coarse;
+            if (fabs(error) > TRG_PI / 4)
+                stats->wrong += 1;
+            else
+                stats->square += error * error;
+        }
+    }
+}
+
 static void drain(struct path *path)
 {
     uint32_t pilot[TRG_PILOT_WORDS];
@@ -149,7 +203,7 @@ static void drain(struct path *path)
         if (path->exact) {
             if (!trg_dmodel_pop(path->model, path->sym, pilot, &sof))
                 break;
-            pack(path->sym, path->out);
+            pack(path->sym, path->run->lanes, path->out);
         } else if (!trg_model_pop(path->model, path->out, pilot, &sof, &lock, &slip)) {
             break;
         }
@@ -159,6 +213,8 @@ static void drain(struct path *path)
         }
         if (path->phase)
             add_phase_errors(path, path->received);
+        else if (path->run->linewidth == 0)
+            add_search_errors(path, path->received);
         path->received++;
     }
 }
@@ -182,9 +238,10 @@ static void start(struct path *path, const struct run *run, int exact)
             exit(1);
         }
     }
-    path->model = exact ? trg_dmodel_new(LANES) : trg_model_new(LANES);
-    path->channel = trg_channel_new(LANES, run->seed);
-    trg_channel_set_frame(path->channel, 1, run->format, run->spacing, 0, TAPS, SEED_X, SEED_Y, 64);
+    path->model = exact ? trg_dmodel_new(run->lanes) : trg_model_new(run->lanes);
+    path->channel = trg_channel_new(run->lanes, run->seed);
+    trg_channel_set_frame(path->channel, 1, run->format, run->spacing, 0, TAPS, SEED_X, SEED_Y,
+                          run->sf_words);
     trg_channel_set_phase(path->channel, run->linewidth, 0.0, run->phase);
     trg_channel_set_dispersion(path->channel, run->dispersion);
 
@@ -192,6 +249,7 @@ static void start(struct path *path, const struct run *run, int exact)
         edge(path, 0, 0, 0, idle, 0, 0, 0);
     edge(path, 1, 0, 0, idle, 1, 0x010, mode);
     edge(path, 1, 0, 0, idle, 1, 0x014, bps);
+    edge(path, 1, 0, 0, idle, 1, 0x024, run->loop);
     edge(path, 1, 0, 0, idle, 1, 0x004, 1);
 
     /* the commit waits for the pilot tables */
@@ -415,6 +473,47 @@ static void report_pilot(struct path *paths, const struct run *run, const double
            interpolated[1], interpolated[0]);
 }
 
+/* The residual carrier is the channel phase less the mean coarse phase, and
+ * its offset is the distance to the nearest test angle. */
+static void report_search(const struct path *paths, const struct run *run, int points,
+                          double theory, double fixed, double exact)
+{
+    int step = run->est_mode == 2 ? (run->phases == 8 ? 4 : 2) : (run->phases == 8 ? 2 : 1);
+    double grid = step * TRG_PI / 64;
+    double coarse[2], offset[2], variance[2], wrong[2], slips[2], corrected[2], detector[2],
+        turned[2];
+
+    for (int m = 0; m < 2; m++) {
+        struct search_stats total = {0};
+        detector[m] = turned[m] = 0;
+        for (int k = 0; k < points; k++) {
+            const struct search_stats *stats = &paths[m].search[k];
+            total.symbols += stats->symbols;
+            total.square += stats->square;
+            total.wrong += stats->wrong;
+            total.slips += stats->slips;
+            total.corrected += stats->corrected;
+            total.coarse += stats->coarse;
+            detector[m] += trg_channel_slips(paths[m].channel, k);
+            turned[m] += trg_channel_turned(paths[m].channel, k);
+        }
+        coarse[m] = total.coarse / total.symbols;
+        offset[m] = remainder(run->phase - coarse[m], grid);
+        variance[m] = total.square / (total.symbols - total.wrong);
+        wrong[m] = total.wrong;
+        slips[m] = total.slips;
+        corrected[m] = total.corrected;
+    }
+    printf("offset %s %s lanes %d loop 0x%03x seed %d carrier %.4f grid %.4f "
+           "coarse %.4f %.4f offset %.4f %.4f variance %.2e %.2e wrong %.0f %.0f "
+           "slips %.0f %.0f corrected %.0f %.0f detector %.0f %.0f turned %.0f %.0f "
+           "penalty %.3f %.3f\n",
+           format_names[run->format], mode_names[run->est_mode], run->lanes, run->loop, run->seed,
+           run->phase, grid, coarse[0], coarse[1], offset[0], offset[1], variance[0], variance[1],
+           wrong[0], wrong[1], slips[0], slips[1], corrected[0], corrected[1], detector[0],
+           detector[1], turned[0], turned[1], fixed - theory, exact - theory);
+}
+
 static double ber(void *channel, int point)
 {
     double bits = trg_channel_bits(channel, point);
@@ -427,7 +526,8 @@ static void usage(void)
             "usage: trg_qloss [-f qpsk|16qam|64qam] [-m pilot|pb|blind] [-p phases]\n"
             "                 [-a block|sliding] [-w window] [-j 0|1] [-v pol_avg] [-S spacing]\n"
             "                 [-o phase_rad] [-l linewidth_hz] [-d ps_per_nm] [-n words]\n"
-            "                 [-s seed] [-r first_snr_db] [-t step_db]\n");
+            "                 [-s seed] [-r first_snr_db] [-t step_db] [-L lanes]\n"
+            "                 [-F superframe_words] [-g loop_register]\n");
     exit(2);
 }
 
@@ -436,11 +536,12 @@ int main(int argc, char **argv)
     struct run run = {
         .format = 1, .est_mode = 1, .phases = 16, .sliding = 1, .window = 32, .joint = 1,
         .pol_avg = 1, .spacing = 32, .phase = 0.0, .linewidth = 100e3, .dispersion = 0.0,
-        .words = 4000, .seed = 1, .first_snr = 0.0, .step = 0.25,
+        .words = 4000, .seed = 1, .first_snr = 0.0, .step = 0.25, .lanes = 256, .sf_words = 64,
+        .loop = 0xA51,
     };
     int option;
 
-    while ((option = getopt(argc, argv, "f:m:p:a:w:j:v:S:o:l:d:n:s:r:t:")) != -1) {
+    while ((option = getopt(argc, argv, "f:m:p:a:w:j:v:S:o:l:d:n:s:r:t:L:F:g:")) != -1) {
         switch (option) {
         case 'f': run.format = lookup(optarg, format_names, 3); break;
         case 'm': run.est_mode = lookup(optarg, mode_names, 3); break;
@@ -457,12 +558,17 @@ int main(int argc, char **argv)
         case 's': run.seed = atoi(optarg); break;
         case 'r': run.first_snr = atof(optarg); break;
         case 't': run.step = atof(optarg); break;
+        case 'L': run.lanes = atoi(optarg); break;
+        case 'F': run.sf_words = atoi(optarg); break;
+        case 'g': run.loop = (uint32_t)strtoul(optarg, 0, 0); break;
         default: usage();
         }
     }
     if (optind != argc || run.words < 1 || run.step <= 0 ||
-        (run.spacing != 32 && run.spacing != 64 && run.spacing != 128))
+        (run.spacing != 32 && run.spacing != 64 && run.spacing != 128) || run.lanes < 4 ||
+        run.lanes > TRG_MAX_LANES || (run.lanes & (run.lanes - 1)) || run.sf_words < 1)
         usage();
+    run.settle = 8 * TRG_MAX_LANES / run.lanes;
 
     double theory = trg_snr_for_ber(run.format, TARGET_BER);
     if (run.first_snr == 0.0)
@@ -485,8 +591,8 @@ int main(int argc, char **argv)
             paths[k].point_start[points] = paths[k].sent;
             paths[k].points = points + 1;
             trg_channel_set_noise(paths[k].channel, snr[points]);
-            trg_channel_set_point(paths[k].channel, points, SETTLE_WORDS);
-            run_words(&paths[k], run.words + SETTLE_WORDS);
+            trg_channel_set_point(paths[k].channel, points, run.settle);
+            run_words(&paths[k], run.words + run.settle);
         }
         points++;
 
@@ -503,6 +609,24 @@ int main(int argc, char **argv)
                ber(paths[0].channel, k), ber(paths[1].channel, k), trg_ber_theory(run.format, snr[k]),
                trg_channel_bits(paths[0].channel, k), trg_channel_slips(paths[0].channel, k),
                trg_channel_slips(paths[1].channel, k));
+    int search = run.est_mode != 0 && run.linewidth == 0;
+    for (int k = 0; k < points && search; k++) {
+        printf("search snr %.2f lanes %d", snr[k], run.lanes);
+        for (int m = 0; m < 2; m++) {
+            const struct search_stats *stats = &paths[m].search[k];
+            if (stats->symbols == 0) {
+                fprintf(stderr, "trg_qloss: no search error measured at %.2f dB\n", snr[k]);
+                return 1;
+            }
+            double mean = stats->coarse / stats->symbols;
+            printf(" %s symbols %.0f wrong %.0f variance %.3e slips %.0f corrected %.0f"
+                   " coarse mean %.4f variance %.3e",
+                   m ? "double" : "fixed", stats->symbols, stats->wrong,
+                   stats->square / (stats->symbols - stats->wrong), stats->slips, stats->corrected,
+                   mean, stats->coarse_square / stats->symbols - mean * mean);
+        }
+        printf("\n");
+    }
     if (ber(paths[0].channel, 0) < TARGET_BER || ber(paths[1].channel, 0) < TARGET_BER) {
         fprintf(stderr, "trg_qloss: first point %.2f dB is already below BER %.0e\n", snr[0],
                 TARGET_BER);
@@ -522,6 +646,8 @@ int main(int argc, char **argv)
            theory, fixed - exact, exact - theory);
     if (run.est_mode == 0)
         report_pilot(paths, &run, snr, points, theory, fixed, exact);
+    else if (search)
+        report_search(paths, &run, points, theory, fixed, exact);
 
     for (int k = 0; k < 2; k++) {
         free(paths[k].phase);
