@@ -63,6 +63,10 @@ Running
      - The AWGN penalty of pilot-only mode from the C models alone, bit-true
        and double precision on one channel, with the derotation phase error
        and the estimator noise of the algorithm chapter.
+   * - ``make blind-grid``
+     - The AWGN penalty of blind 64QAM from the C models alone at LANES = 16
+       and 256, against the offset of the residual carrier from the nearest
+       test angle and over eight seeds.
    * - ``make formal``
      - The SymbiYosys proofs at LANES = 4 (see the formal chapter).
    * - ``make mutants``
@@ -920,6 +924,187 @@ LANES = 16 model of the current RTL over 10^6 payload symbols per point.
      - 0.033 dB (sigma 0.002 dB), pass
 
 The row has not run at LANES = 256.
+
+Blind 64QAM
+~~~~~~~~~~~
+
+In blind mode with 16 phases the test angles are pi/32 apart. With phase noise
+off the residual carrier that the search sees (channel phase less the coarse
+phase of the NCO) is constant, so every 64QAM payload symbol is derotated with
+the offset of that residual from the nearest test angle, and this offset alone
+sets the AWGN penalty. The bit-true penalty rises from 0.11 dB at no offset to
+1.10 dB at pi/64, halfway between two angles, and does not depend on LANES.
+With no frequency offset the loop leaves the NCO at a constant phase that
+changes with the seed and the lane count, so the penalty of one seed is one
+draw between those limits. The miss of ``awgn_64qam_blind`` at LANES = 16
+(0.496 dB) and its pass on the full-size model of the older RTL (0.117 dB) are
+two such draws, not an effect of the reduced size. Over eight seeds the
+bit-true penalty lies between 0.11 and 0.93 dB at LANES = 16 and between 0.14
+and 1.05 dB at LANES = 256, and blind 64QAM meets the 0.3 dB limit only where
+the offset is below about 0.02 rad. This is a property of the specified search
+resolution. The LANES = 16 block matched the bit-true model on every word of
+its runs below.
+
+``make blind-grid`` runs the bit-true and the double-precision model on one
+channel stream per row: 64QAM, phase noise off, 16 phases, joint sliding
+averaging over 32 symbols, S = 32, 16 words per superframe as in the AWGN
+test, 10^6 payload symbols per polarization per SNR point at either lane
+count, and points 0.25 dB apart. The penalty is found as in
+``make pilot-noise``. The program reads back the whole derotation of every
+payload symbol (coarse phase, test angle and quadrant) and compares it with
+the carrier. It also counts the slips and corrected symbols of the model and
+the slips of the detector at the output. The target takes about 15 minutes with
+two jobs.
+
+In the first runs the loop is off (LOOP = 0), so the coarse phase stays 0 and
+the carrier is set 0 to pi/64 away from the test angle 5pi/32. The variance
+is that of the derotation error of the bit-true model.
+
+.. list-table:: Blind 64QAM penalty against the offset, loop off
+   :header-rows: 1
+
+   * - LANES
+     - Offset
+     - Variance
+     - Penalty, bit-true
+     - Penalty, double precision
+   * - 16
+     - 0
+     - 4.7e-6 rad^2
+     - 0.107 dB
+     - 0.035 dB
+   * - 16
+     - pi/256 (0.0123 rad)
+     - 1.61e-4 rad^2
+     - 0.182 dB
+     - 0.101 dB
+   * - 16
+     - pi/128 (0.0245 rad)
+     - 6.49e-4 rad^2
+     - 0.398 dB
+     - 0.317 dB
+   * - 16
+     - 3pi/256 (0.0368 rad)
+     - 1.52e-3 rad^2
+     - 0.747 dB
+     - 0.692 dB
+   * - 16
+     - pi/64 (0.0491 rad)
+     - 2.41e-3 rad^2
+     - 1.101 dB
+     - 0.985 dB
+   * - 256
+     - pi/64 (0.0491 rad)
+     - 2.41e-3 rad^2
+     - 1.101 dB
+     - 0.985 dB
+
+With the loop off, LANES = 16 and 256 give the same error count at every
+point in both models. Windows and blocks cut at word edges, the look-ahead
+depth, the slip correction and the pilots per word therefore cost nothing at
+the reduced size. No run of the target had a slip, a corrected symbol, a
+symbol more than pi/4 off the carrier or a detector slip, so cycle slips play
+no part either.
+
+In the other runs the loop has its register defaults and the carrier is
+0.5 rad, as in the AWGN test, on the seeds of the ``awgn_64qam_blind`` rows
+of ``make perf``. The offset is that of the bit-true model. The last column
+is the single-point penalty of the LANES = 16 block at 19.74 dB from
+``make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind`` (about 10^6 payload
+symbols, sigma 0.008 to 0.009 dB, 90 s with two jobs).
+
+.. list-table:: Blind 64QAM penalty in dB by seed, loop on, carrier 0.5 rad
+   :header-rows: 1
+
+   * - Seed
+     - Offset, LANES = 16
+     - Bit-true, 16
+     - Double, 16
+     - Offset, LANES = 256
+     - Bit-true, 256
+     - Double, 256
+     - Block, 16
+   * - 318
+     - -0.0312 rad
+     - 0.566
+     - 0.463
+     - -0.0162 rad
+     - 0.235
+     - 0.885
+     - 0.496
+   * - 319
+     - 0.0360 rad
+     - 0.730
+     - 0.684
+     - 0.0274 rad
+     - 0.487
+     - 0.029
+     - 0.667
+   * - 320
+     - 0.0419 rad
+     - 0.931
+     - 0.897
+     - 0.0351 rad
+     - 0.791
+     - 0.083
+     - 0.736
+   * - 321
+     - 0.0282 rad
+     - 0.491
+     - 0.422
+     - -0.0465 rad
+     - 1.014
+     - 0.270
+     - 0.421
+   * - 322
+     - -0.0192 rad
+     - 0.257
+     - 0.183
+     - 0.0439 rad
+     - 1.046
+     - 0.198
+     - 0.260
+   * - 323
+     - -0.0193 rad
+     - 0.268
+     - 0.173
+     - 0.0272 rad
+     - 0.512
+     - 0.038
+     - 0.187
+   * - 324
+     - -0.0052 rad
+     - 0.114
+     - 0.030
+     - -0.0114 rad
+     - 0.140
+     - 0.623
+     - 0.123
+   * - 325
+     - -0.0096 rad
+     - 0.142
+     - 0.058
+     - -0.0364 rad
+     - 0.751
+     - 0.703
+     - 0.123
+
+Every run lies close to the curve of the first table. The mean bit-true
+penalty is 0.44 dB at LANES = 16 and 0.62 dB at LANES = 256, and that of the
+double model 0.36 and 0.35 dB, so the double model is not worse at the reduced
+size either. The block at LANES = 16 follows the model's ordering of the seeds
+(0.12 to 0.74 dB, mean 0.38 dB), with its own stream start. The
+``awgn_64qam_blind_s*`` rows have not run at LANES = 256.
+
+At LANES = 256 the two models leave the NCO about 0.025 rad apart for every
+seed, which is why their penalties differ there by more than the quantization
+loss. The slope error of a word there is D << 4, so ``err >>> GAIN_P`` with
+the default GAIN_P = 5 floors D/2 and biases the bit-true increment by about
+-1/4 unit. The integrator cancels the bias by holding the summed phase
+differences 16 units of the 12-bit phase (0.025 rad) away from where the
+double model holds them.
+With GAIN_P = 4 (LOOP = 0xa41) the two models agree within 0.001 rad on seeds
+318 and 319, and the coarse phase of the double model does not change.
 
 Slip analysis
 -------------

@@ -75,11 +75,14 @@ pilot-noise: $(PILOT_NOISE_PROGRAM)
 # test. A run is LANES:LOOP:seed:carrier (rad). LOOP 0 stops the loop, so the
 # coarse phase stays 0 and the carrier sits 0 to pi/64 from the test angle
 # 5pi/32. With the loop on (0xa51) the carrier is the 0.5 rad of the AWGN test.
+# The 0xa41 runs take GAIN_P = 4, at which err >>> GAIN_P drops no bit at
+# LANES = 256.
 BLIND_GRID_WORDS ?= 4000
 BLIND_GRID_SEEDS ?= 318 319 320 321 322 323 324 325
 BLIND_GRID_RUNS ?= 16:0:1:0.490874 16:0:1:0.503146 16:0:1:0.515418 16:0:1:0.527689 \
 	16:0:1:0.539961 256:0:1:0.539961 \
-	$(foreach l,16 256,$(foreach s,$(BLIND_GRID_SEEDS),$(l):0xa51:$(s):0.5))
+	$(foreach l,16 256,$(foreach s,$(BLIND_GRID_SEEDS),$(l):0xa51:$(s):0.5)) \
+	256:0xa41:318:0.5 256:0xa41:319:0.5
 BLIND_GRID_DIR = $(QLOSS_BUILD)/blind
 
 .PHONY: blind-grid
