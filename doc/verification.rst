@@ -953,7 +953,7 @@ count, and points 0.25 dB apart. The penalty is found as in
 ``make pilot-noise``. The program reads back the whole derotation of every
 payload symbol (coarse phase, test angle and quadrant) and compares it with
 the carrier. It also counts the slips and corrected symbols of the model and
-the slips of the detector at the output. The target takes about 15 minutes with
+the slips of the detector at the output. The target takes 12 to 15 minutes with
 two jobs.
 
 In the first runs the loop is off (LOOP = 0), so the coarse phase stays 0 and
@@ -1089,11 +1089,12 @@ symbols, sigma 0.008 to 0.009 dB, 90 s with two jobs).
      - 0.703
      - 0.123
 
-Every run lies close to the curve of the first table. The mean bit-true
-penalty is 0.44 dB at LANES = 16 and 0.62 dB at LANES = 256, and that of the
-double model 0.36 and 0.35 dB, so the double model is not worse at the reduced
-size either. The block at LANES = 16 follows the model's ordering of the seeds
-(0.12 to 0.74 dB, mean 0.38 dB), with its own stream start. The
+Every run lies close to the curve of the first table, and the spread between
+seeds is far above the counting error of a figure (below 0.01 dB). The mean
+bit-true penalty is 0.44 dB at LANES = 16 and 0.62 dB at LANES = 256, and that
+of the double model 0.36 and 0.35 dB, so the double model is not worse at the
+reduced size either. The block at LANES = 16, whose stream starts differently,
+ranks the seeds nearly as the model does (0.12 to 0.74 dB, mean 0.38 dB). The
 ``awgn_64qam_blind_s*`` rows have not run at LANES = 256.
 
 At LANES = 256 the two models leave the NCO about 0.025 rad apart for every
