@@ -77,7 +77,7 @@ Running
 
 The main list is written for LANES = 256, where every word holds a whole
 number of pilot spacings. ``make test`` runs it on the LANES = 16 model,
-because the LANES = 256 model takes about two hours to build (below). The
+because the LANES = 256 model takes over an hour to build (below). The
 testbench and the model take the lane count as a parameter, and the tests
 place pilots, steps and gaps by symbol position, so they hold at either size.
 Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
@@ -91,9 +91,9 @@ Full-size model
 ~~~~~~~~~~~~~~~
 
 ``make build-256`` builds the LANES = 256 model, and
-``make test DV_LANES=256`` runs the main list on it. The build takes these
-resources, measured with ``/usr/bin/time`` on a shared 8-core machine at a
-load of 12 to 35:
+``make test DV_LANES=256`` runs the main list on it. The build of this RTL
+took these resources, measured with ``/usr/bin/time`` on a shared 8-core
+machine:
 
 .. list-table::
    :header-rows: 1
@@ -101,37 +101,34 @@ load of 12 to 35:
    * - Step
      - Wall time
      - Peak memory
-   * - Verilation (1,538 C++ files, 1.42 GB of source)
-     - 30 min
-     - 12.0 GB
-   * - C++ compile, 5 jobs
-     - 99 min
+   * - Verilation, 6 threads (1,306 C++ files, 1.98 GB of source)
+     - 11 min 33 s
+     - 11.3 GB
+   * - C++ compile, 6 jobs
+     - about 60 min
      - about 1.5 GB a job
    * - Whole build
-     - 2 h 9 min
-     - 12.3 GB
+     - 1 h 12 min
+     - 11.6 GB
 
-A test runs at about 66 words per second and takes 1.9 GB. Half of the
-generated code is that of ``trg_bps_lane``, which Verilator writes once for
-every instance (184 MB of 354 MB at LANES = 64, where the rest of the block,
-flattened, takes 156 MB).
+A test on this model takes about 0.3 GB. Half of the generated code is that
+of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The model was built from the RTL before the area changes of trg_bps,
-trg_interp, trg_comp and trg_slip and the group ports of trg_fo_track, and
-no LANES = 256 model of the current RTL exists. Those changes are bit-exact
-with the C model in ``make test`` at LANES = 16 and in ``make test-unit`` at
-LANES = 64, 16 and 4, which runs the split of trg_bps into leading and later
-groups and the corrected-symbol counts of the second pilot slot of trg_slip.
-The slip bench was also run at LANES = 256 (``build/unit/slip_256/Vtb``,
-random and sweep, four seeds of 300 words, no mismatch), outside CI. The
-group ports of trg_fo_track and trg_slip were proved
-equivalent to the earlier form by Yosys at LANES = 256 and 64.
+The model was built from the RTL of this revision, with the testbench as it
+stood before the tests ``bps_commit_stream``, ``slip_blind_idle``,
+``slip_pb_idle``, ``rotation_sweep_pb`` and ``rotation_sweep_blind`` were
+added and before the throughput tests were given one superframe and the
+latency per step. Those five tests and the longer throughput steps have run
+at LANES = 16 and 4 only.
 
-On that model the main list (88 runs) gives 84 passes and 4 failures, the
-AWGN penalties of pilot-only mode in ``ber_awgn``, ``awgn_qpsk_pilot``,
-``awgn_16qam_pilot`` and ``awgn_64qam_pilot`` (0.49 to 0.65 dB). Every
-``loop_step`` run holds FREQ within 0.074 MHz of each step over its last 256
-words, and the latency is 30 clocks on every word in every mode.
+``make test DV_LANES=256`` runs the 90 runs of the main list on it and the 61
+LANES = 16 runs on the LANES = 16 model. All pass except the known issues:
+the AWGN penalties of pilot-only mode in ``ber_awgn``, ``awgn_qpsk_pilot``,
+``awgn_16qam_pilot`` and ``awgn_64qam_pilot`` (0.49 to 0.65 dB) at
+LANES = 256, and ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at
+LANES = 16. It took 30 min 18 s with four jobs. Every ``loop_step`` run
+holds FREQ within 0.074 MHz of each step over its last 256 words, and the
+latency is 30 clocks on every word in every mode.
 
 Smallest model
 ~~~~~~~~~~~~~~
@@ -731,11 +728,11 @@ payload symbols over both polarizations) per run. Slips and corrected symbols
 are the block's own counters for both polarizations. Detector slips and the
 turned segments that outlived a pilot come from the rotation-matching
 detector at the output. The figures below were measured on the full-size
-model, which was built from the RTL before the area changes. The same run
-measured RSNR cost, quantization loss and the AWGN penalty in pilot and BPS
-and in blind mode, and all 38 rows of its table met their targets. That run
-did not include the pilot-only RSNR row (below). It takes 20 minutes with two
-jobs.
+model of this RTL. The same run measured RSNR cost, quantization loss and
+the AWGN penalty in every mode, and 39 of the 40 rows of its table met their
+targets; the pilot-only RSNR cost is the miss (below). It took 12 minutes
+with two jobs, beside the main list. The seven seeds of blind 64QAM added
+since (``awgn_64qam_blind_s319`` to ``_s325``) have not run at LANES = 256.
 
 .. list-table::
    :header-rows: 1
@@ -1004,23 +1001,25 @@ which keeps its decisions exact, while the block rounds to 8 bits.
 The RSNR cost of pilot-only mode (``rsnr_pilot_100k``) is checked against the
 RSNR target of 0.3 dB, because the requirements set it for DP-16QAM at
 100 kHz, S = 32 and 0 ps/nm without naming a mode.
-``make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k`` measured it on the
-LANES = 16 model of the current RTL over 10^6 payload symbols per point.
+``make perf PERF_LANES=256`` and
+``make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k`` measured it over
+10^6 payload symbols per point.
 
-.. list-table:: Pilot-only RSNR at LANES = 16
+.. list-table:: Pilot-only RSNR
    :header-rows: 1
 
    * - Figure
      - Target
-     - Result
+     - LANES = 256
+     - LANES = 16
    * - RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm
      - at most 0.3 dB
+     - 0.515 dB (sigma 0.021 dB), RSNR 14.418 dB, miss
      - 0.518 dB (sigma 0.015 dB), RSNR 14.421 dB, miss
    * - Quantization loss against the double model, same run
      - within 0.15 dB
+     - 0.041 dB (sigma 0.005 dB), pass
      - 0.033 dB (sigma 0.002 dB), pass
-
-The row has not run at LANES = 256.
 
 Blind 64QAM
 ~~~~~~~~~~~
