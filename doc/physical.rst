@@ -213,12 +213,12 @@ trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
      - 917 MB
      - ``make synth SYN_UNITS=trg_fo_track``
    * - trg_interp
-     - 3,627,607
-     - 14,170
-     - 392,697
-     - 348.0
-     - 0:22:10
-     - 14,448 MB
+     - 3,651,203
+     - 14,263
+     - 396,160
+     - 542.1
+     - 0:13:08
+     - 14,516 MB
      - ``make synth SYN_UNITS=trg_interp``
    * - trg_bps
      - not run
@@ -256,7 +256,7 @@ trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
 lane and polarization. Total negative slack is zero in trg_ingress,
-trg_pilot_est, trg_fo_track, trg_slip and trg_csr. The worst paths are these:
+trg_pilot_est, trg_fo_track, trg_interp, trg_slip and trg_csr. The worst paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -275,6 +275,9 @@ trg_pilot_est, trg_fo_track, trg_slip and trg_csr. The worst paths are these:
    * - trg_fo_track
      - ``in_q``
      - ``pending`` (``trg_fo_loop``)
+   * - trg_interp
+     - ``span_diff_q``, the registered interval difference
+     - ``phase`` of the first group, through the interpolation product
    * - trg_slip
      - ``head``, a pilot flag of the word
      - ``view_pipe``, the lead of the word, through the pilot lane selection
@@ -374,9 +377,7 @@ of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
 through the coarse script and ``wreduce``. No make target runs this check.
 
 ``make synth SYN_UNITS=trg_interp SYN_CORES=6`` at LANES = 256 gives the
-figures below. The run was made before the grid match described next was
-written as a reduction, when each grid point was a chain over the 16
-look-ahead slots of LANES = 256.
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -392,20 +393,20 @@ look-ahead slots of LANES = 256.
      - Peak memory
      - Measured by
    * - 256
-     - 3,627,607
-     - 14,170
-     - 392,697
-     - 348.0
+     - 3,651,203
+     - 14,263
+     - 396,160
+     - 542.1
      - 0.0
-     - 0:22:10
-     - 14,448 MB
+     - 0:13:08
+     - 14,516 MB
      - ``make synth SYN_UNITS=trg_interp``
 
-The ten worst paths all start at ``target`` and end at ``span_diff_q``,
-through the estimate position match, the carries over the grid points and
-the difference of the interval ends. The broadcast to the groups and the
-interpolation are not among them. The peak memory is that of the timing
-step.
+The worst path runs from the registered interval difference
+(``span_diff_q``) into the interpolation of the first group, so the estimate
+position match and the interval selection in front of that register are no
+longer the worst paths. Synthesis took 8 min 30 s and the timing step
+4 min 38 s.
 
 Each grid point of the match is an OR over every look-ahead slot, written as
 a reduction so that it maps to a tree and not to a chain of one gate per
