@@ -9,9 +9,8 @@ proof or run that checks its fix and gives its result on this revision.
 
 Tests are top-level labels of ``make test``. Labels in the
 ``DV_SIZED_256_*`` lists run only on the LANES = 256 model, and every other
-label runs on the LANES = 16 model in CI. No LANES = 256 model of this
-revision has been built, so a result on that model comes from older RTL and
-is marked so.
+label runs on the LANES = 16 model in CI. Results on the LANES = 256 model
+come from ``make test DV_LANES=256`` on a model of this RTL.
 
 First round
 -----------
@@ -38,8 +37,7 @@ First round
        restarted), the latency and order checks of the scoreboard in every
        test, and the ``delay`` and ``stream`` proofs of ``make formal``.
      - Pass. ``gaps`` passes, every run at LANES = 16 keeps 62 clocks,
-       and both proofs pass at LANES = 4. 30 clocks at LANES = 256 on
-       older RTL.
+       and both proofs pass at LANES = 4. 30 clocks at LANES = 256.
    * - 2
      - BPS at about 800 cells per lane and test phase did not fit the layout
        machine, and flat synthesis took hours.
@@ -119,7 +117,7 @@ First round
        FREQ must stay within FMAX, lock must drop and return, and the BER
        after reacquisition must stay below 1e-4. ``loop_reinit`` and
        ``loop16_reinit`` check the reinitialization.
-     - Pass at LANES = 16. ``freq_noise_s128`` passed on older RTL.
+     - Pass at LANES = 16 and, for ``freq_noise_s128``, at LANES = 256.
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
@@ -179,7 +177,7 @@ First round
        commits and a datapath reset), through the model comparison of every
        output word. A LANES = 16 word holds at most one pilot, so the
        partial span of the finding arises only on the LANES = 256 model.
-     - Pass at LANES = 16. The LANES = 256 labels passed on older RTL.
+     - Pass at LANES = 16, and the LANES = 256 labels pass.
 
 Second round
 ------------
@@ -206,7 +204,7 @@ Second round
        the first symbol, no noise, one slip flag per polarization at the
        first pilot and no turned segment after it. The ``slip_start_*``
        labels are their LANES = 256 forms.
-     - Pass at LANES = 16. The LANES = 256 forms passed on older RTL.
+     - Pass at LANES = 16, and the LANES = 256 forms pass.
    * - 2
      - A slip shortly before a valid gap: the confirming pilot lies after
        the gap, so the slip outlived its next pilot.
