@@ -47,11 +47,11 @@ First round
      - ``make synth`` per unit at LANES = 256, which maps each group module
        once, and ``make pnr`` unit by unit.
      - Budget missed (known issue). trg_bps_group 794, trg_bps_window 583
-       and trg_bps_pick 131 cells per lane-phase, 1,508 before the glue
-       against a ceiling of 400. No ``make synth`` figure for the whole
-       trg_bps. trg_interp has 14,170 cells per lane (RTL before the flat
-       grid match) and trg_comp 9,173 (older RTL), so BPS is not the only
-       large unit. ``make pnr`` has passed for trg_csr and trg_fo_track
+       and trg_bps_pick 131 cells per lane-phase through the flow and the
+       glue 24 by plain Yosys, about 1,532 against a ceiling of 400. No
+       ``make synth`` figure for the whole trg_bps. trg_interp has 14,263
+       cells per lane and trg_comp 9,173, so BPS is not the only large
+       unit. ``make pnr`` has passed for trg_csr and trg_fo_track
        only.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
@@ -125,12 +125,11 @@ First round
        BPS; 30 clocks.
      - The latency check of every test, and the slack of ``make synth`` at
        the slow corner before placement, LANES = 256.
-     - Latency passes at LANES = 16 (62 clocks) and gave 30 clocks at
-       LANES = 256 on older RTL. Slack: trg_ingress +368, trg_pilot_est
-       +687, trg_fo_track +797, trg_slip +259, trg_csr +825,
-       trg_bps_group +292 and trg_bps_pick +864 ps. trg_interp +348 ps
-       (RTL before the flat grid match) and trg_comp +445 ps (older RTL).
-       trg_bps_window and the whole trg_bps not timed (known issue).
+     - Latency passes at LANES = 16 (62 clocks) and at LANES = 256 (30
+       clocks). Slack: trg_ingress +368, trg_pilot_est +687, trg_fo_track
+       +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825,
+       trg_bps_group +292, trg_bps_window +193 and trg_bps_pick +864 ps.
+       The whole trg_bps is not timed (known issue).
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.

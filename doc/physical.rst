@@ -173,8 +173,7 @@ Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
 step together, and peak memory the larger of the two. The trg_interp and
-trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
-``SYN_CORES=3``, beside other work, and the others with ``SYN_CORES=2``.
+trg_slip and trg_comp rows ran with ``SYN_CORES=6``, beside other work, and the others with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -241,8 +240,8 @@ trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
      - 9,173
      - 256,534
      - 444.9
-     - 0:29:44
-     - 9,605 MB
+     - 0:08:31
+     - 9,367 MB
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
      - 8,796
@@ -255,8 +254,8 @@ trg_slip rows ran with ``SYN_CORES=6`` and the trg_comp row with
 
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
-lane and polarization. Total negative slack is zero in trg_ingress,
-trg_pilot_est, trg_fo_track, trg_interp, trg_slip and trg_csr. The worst paths are these:
+lane and polarization. Total negative slack is zero in every unit. The
+worst paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +277,10 @@ trg_pilot_est, trg_fo_track, trg_interp, trg_slip and trg_csr. The worst paths a
    * - trg_interp
      - ``span_diff_q``, the registered interval difference
      - ``phase`` of the first group, through the interpolation product
+   * - trg_comp
+     - ``in_q``, a coarse symbol at the wrapper input
+     - ``prod_diff`` of the first group, through the RC - RS table and the
+       product ci (RC - RS)
    * - trg_slip
      - ``head``, a pilot flag of the word
      - ``view_pipe``, the lead of the word, through the pilot lane selection
@@ -459,9 +462,8 @@ x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
 comparisons of l, 11 bits per component instead of 20, and the final
 rounding is a 10-bit addition.
 
-The trg_comp row of the results at LANES = 256 was measured before the
-three-product derotation and the shorter hold. The current trg_comp has been
-synthesized only at LANES = 4:
+At LANES = 256 the unit is in the results table above, with its worst path
+from the wrapper input to ``prod_diff`` of the first group. At LANES = 4:
 
 .. list-table::
    :header-rows: 1
@@ -956,9 +958,6 @@ Not run
 
 The following were not run, so no figure above stands for them:
 
-- ``make synth`` for trg_comp at LANES = 256 on the current RTL. Its row
-  above comes from the RTL before the three-product derotation and the
-  shorter hold.
 - ``make synth`` for the whole trg_bps at any lane count. From the flow
   figures above the unit is about 12.6 million cells at LANES = 256 with
   the glue, beyond the size that the flow times in memory on this machine,
