@@ -953,6 +953,19 @@ in the estimate delay line of the NCO.
      - 555.3
      - 25.2
 
+``make pnr UNIT=trg_ingress SYN_CORES=6`` at LANES = 16 stops in clock tree
+synthesis, after 9 min 25 s at a peak of 0.8 GB. Placement gives 28,992
+cells (5,776 um2) with +156.6 ps setup and +36.7 ps hold slack. Once the
+clock is propagated, all 875 input registers of the wrapper fail hold at the
+BC corner by up to 274.6 ps (TNS -201,782 ps), and the hold repair stops at
+the flow's buffer limit after 6,021 buffers with 91.8 ps still missing. The
+input minimum delay of the constraints (5 % of the period) is referenced to
+the ideal clock at the port, while the receiving registers see the insertion
+delay of the tree, so every input bit must absorb that delay in buffers. The
+units placed so far have few enough inputs for the repair to finish. The
+constraints need port delays referenced to the insertion delay of the tree
+before the units with wide inputs can be placed (known issue).
+
 Not run
 -------
 
@@ -972,4 +985,4 @@ The following were not run, so no figure above stands for them:
   which it uses the two low bits.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for trg_ingress, trg_interp, trg_bps, trg_slip and trg_comp.
+- ``make pnr`` for trg_interp, trg_bps, trg_slip and trg_comp.

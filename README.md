@@ -162,6 +162,10 @@ Every test label in `dv/known_failures.txt` is named below.
   routed through the flow's `finish` step), because a layout takes one to
   two hours here and trg_interp (90,858 cells) and trg_comp (60,924 cells)
   exceed the routable size even at LANES = 4.
+- `make pnr UNIT=trg_ingress` stops in clock tree synthesis with hold
+  repair at the flow's buffer limit (875 input registers up to 275 ps short),
+  because the input minimum delay is referenced to the ideal clock and not
+  to the insertion delay of the tree.
 @GATE_ISSUE@
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
