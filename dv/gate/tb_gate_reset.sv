@@ -46,30 +46,7 @@ module tb_gate_reset;
 
   always #1 clk = ~clk;
 
-  trg_top_gate u_gate (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .in_valid (in_valid),
-      .in_sof   (in_sof),
-      .in_data  (in_data),
-      .out_valid(out_valid),
-      .out_sof  (out_sof),
-      .out_data (out_data),
-      .out_pilot(out_pilot),
-      .out_lock (out_lock),
-      .out_slip (out_slip)
-  );
+  trg_top_gate u_gate (.*);
 
   task automatic fail(input string message);
     errors = errors + 1;

@@ -51,28 +51,8 @@ module tb_gate_vectors;
   always #1 clk = ~clk;
 
   trg_top_gate u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .in_valid (in_valid),
-      .in_sof   (in_sof),
-      .in_data  (in_data),
-      .out_valid(out_valid),
-      .out_sof  (out_sof),
-      .out_data (dut_data),
-      .out_pilot(out_pilot),
-      .out_lock (out_lock),
-      .out_slip (out_slip)
+      .*,
+      .out_data(dut_data)
   );
 
   // +GATE_FAULT inverts one output bit on its way to the checks, so the same

@@ -24,30 +24,5 @@ module trg_top_gate (
     output logic                            out_lock,
     output logic [                     1:0] out_slip
 );
-  trg_top #(
-      .LANES(`TRG_GATE_LANES)
-  ) u_top (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .in_valid (in_valid),
-      .in_sof   (in_sof),
-      .in_data  (in_data),
-      .out_valid(out_valid),
-      .out_sof  (out_sof),
-      .out_data (out_data),
-      .out_pilot(out_pilot),
-      .out_lock (out_lock),
-      .out_slip (out_slip)
-  );
+  trg_top #(.LANES(`TRG_GATE_LANES)) u_top (.*);
 endmodule
