@@ -29,21 +29,22 @@ $(GATE_NETLIST): $(GATE_RESULTS)/1_2_yosys.v
 	sed 's/^module trg_top(/module trg_top_gate(/' $< > $@
 	@grep -q '^module trg_top_gate(' $@ || (echo "no trg_top in $<"; exit 1)
 
-# Each cell becomes the logic function of its Liberty entry and the netlist is
-# flattened, since the platform's cell models hold UDP tables that Verilator
-# cannot read. The flow marks kept modules, so the marks are cleared first.
-# A cell without a function (a clock gate) would stay a black box, which the
-# selection check refuses.
+# Each cell becomes the logic function of its Liberty entry, since the
+# platform's cell models hold UDP tables that Verilator cannot read. Every
+# module instantiated by the top, or by a module named in GATE_SPLIT, is a
+# unit: it is kept, with everything below it flattened into it, and written to
+# its own file. A cell without a function (a clock gate) would stay a black
+# box, which the conversion refuses.
 GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
-GATE_PLAIN = $(GATE_DIR)/trg_top_plain.v
+GATE_PLAIN = $(GATE_DIR)/plain
+GATE_SPLIT ?= trg_bps
 
-$(GATE_PLAIN): $(GATE_NETLIST)
+$(GATE_PLAIN)/units.txt: $(GATE_NETLIST) dv/gate/plain_units.tcl
 	@test -n "$(GATE_LIBERTY)" || (echo "no ASAP7 Liberty files under $(FLOW_HOME)"; exit 1)
-	$(GATE_TIME) -o $(GATE_DIR)/plain.time yosys -q -l $(GATE_DIR)/plain.log -p \
-		"$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
-		read_verilog $<; hierarchy -check -top trg_top_gate; setattr -mod -unset keep_hierarchy; \
-		flatten -noscopeinfo; opt_clean; select -assert-none t:* t:\$$* %d; \
-		write_verilog -noattr $@" > /dev/null || (tail -20 $(GATE_DIR)/plain.log; exit 1)
+	@rm -rf $(GATE_PLAIN); mkdir -p $(GATE_PLAIN)
+	$(GATE_TIME) -o $(GATE_DIR)/plain.time yosys -q -l $(GATE_DIR)/plain.log -c dv/gate/plain_units.tcl \
+		-- $< trg_top_gate $(GATE_PLAIN) "$(GATE_SPLIT)" $(GATE_LIBERTY) > /dev/null || \
+		(tail -20 $(GATE_DIR)/plain.log; exit 1)
 	@cat $(GATE_DIR)/plain.time
 
 # stimulus and expected words of one configuration, written by the C model
@@ -66,11 +67,39 @@ GATE_BENCH_VERILATOR = verilator --binary --timing --verilate-jobs $(DV_BUILD_JO
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-initial unique --x-assign unique \
 	--top-module tb_gate_vectors -GLANES=$(GATE_LANES)
 
-$(GATE_DIR)/plain/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)
-	@mkdir -p $(@D)
-	@rm -f $@
+# The whole plain netlist does not fit one Verilator process here, and the
+# planning step of --hierarchical holds all of it as well. Each unit is
+# therefore verilated and compiled on its own into a library, one at a time
+# and inner units first, and the bench is built on the top with the wrappers
+# of the units. A library newer than its unit's file is kept. The libraries
+# are linked outer units first, so that each finds the inner ones it calls.
+# Verilator would join the C++ of a large unit into one file per build job,
+# which gcc takes hours over, so that grouping is turned off. The DFG
+# optimizer takes trg_bps past 7 GB (1.5 GB without it), and the units are
+# compiled at -O0, which builds about four times faster than -O1.
+GATE_LIB_VERILATOR = verilator --cc --build --verilate-jobs $(DV_BUILD_JOBS) --build-jobs $(DV_BUILD_JOBS) \
+	--output-split 20000 --output-groups 0 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -CFLAGS -O0
+GATE_LIB = $(GATE_DIR)/lib
+
+$(GATE_DIR)/top/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)/units.txt
+	@mkdir -p $(GATE_LIB); wrappers=; \
+	for unit in $$(cat $(GATE_PLAIN)/units.txt); do \
+	  if test $(GATE_LIB)/$$unit.a -nt $(GATE_PLAIN)/$$unit.v; then \
+	    wrappers="$$wrappers $(GATE_LIB)/$$unit/$$unit.sv"; continue; \
+	  fi; \
+	  echo "verilate $$unit"; rm -rf $(GATE_LIB)/$$unit $(GATE_LIB)/$$unit.a; \
+	  $(GATE_TIME) -o $(GATE_LIB)/$$unit.time $(GATE_LIB_VERILATOR) --lib-create $$unit --top-module $$unit \
+	    --Mdir $(GATE_LIB)/$$unit $(GATE_PLAIN)/$$unit.v $$wrappers > $(GATE_LIB)/$$unit.log 2>&1 || \
+	    { tail -40 $(GATE_LIB)/$$unit.log; exit 1; }; \
+	  mv $(GATE_LIB)/$$unit/lib$$unit.a $(GATE_LIB)/$$unit.a && cat $(GATE_LIB)/$$unit.time || exit 1; \
+	  wrappers="$$wrappers $(GATE_LIB)/$$unit/$$unit.sv"; \
+	done
+	@rm -rf $(@D); mkdir -p $(@D)
 	$(GATE_TIME) -o $(@D)/build.time $(GATE_BENCH_VERILATOR) --Mdir $(@D) -o Vtb --build-jobs $(DV_BUILD_JOBS) \
-		-CFLAGS -O1 $^ > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+		-CFLAGS -O1 dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)/trg_top_gate.v \
+		$$(for unit in $$(tac $(GATE_PLAIN)/units.txt); do echo $(GATE_LIB)/$$unit/$$unit.sv $(GATE_LIB)/$$unit.a; done) \
+		> $(GATE_DIR)/top.log 2>&1 || (tail -40 $(GATE_DIR)/top.log; exit 1)
 	@cat $(@D)/build.time
 
 # the same bench and vectors on the RTL top
@@ -105,7 +134,7 @@ endef
 
 .PHONY: gate-test gate-test-rtl gate-reset
 
-gate-test: $(GATE_DIR)/plain/Vtb gate-vectors
+gate-test: $(GATE_DIR)/top/Vtb gate-vectors
 	$(call gate_verdict,$(call gate_vector_runs,gate_test,$<),$(GATE_DIR)/logs_test,gate_test_fault)
 
 gate-test-rtl: $(GATE_DIR)/rtl/Vtb gate-vectors
