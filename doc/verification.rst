@@ -544,14 +544,34 @@ Verilator).
 
 The platform's cell models cannot be used for this test. Verilator cannot
 read their UDP tables, and Icarus takes about a minute for each cycle with
-words in the pipeline. Yosys therefore reads the ASAP7 Liberty files (RVT,
-typical corner) with ``read_liberty -ignore_miss_func``, so that every cell
-becomes the logic function of its Liberty entry, clears the flow's
-keep-hierarchy marks, flattens the netlist and writes it as plain Verilog
-(``trg_top_plain.v``). The step fails if a cell without a function is left
-as a black box. Verilator builds the plain netlist with
-``--x-initial unique``, and the runs start every register at a random value
-(``+verilator+rand+reset+2``).
+words in the pipeline. ``dv/gate/plain_units.tcl`` therefore has Yosys read
+the ASAP7 Liberty files (RVT, typical corner) with
+``read_liberty -ignore_miss_func``, so that every cell becomes the logic
+function of its Liberty entry. The netlist is split into units: every module
+that the top instantiates, and every module instantiated by a module named in
+``GATE_SPLIT`` (``trg_bps`` by default). The flow flattens a module below its
+keep size into its parent, so trg_comp, trg_fo_track and trg_ingress appear
+as their parts. Each unit is renamed to its definition name, with a number
+added where two definitions differ in parameters (``trg_delay_5``), flattened
+down to gates with redundant wire names purged, and written to its own file
+in ``$(BUILD)/gate/plain``. A unit port named after an interface member
+(``cfg.sof_in``) is renamed (``cfg_sof_in``) in every file, because Verilator
+writes the wrapper of a library without escaped names. The step fails if any
+cell other than a gate or a unit is left, which is how a cell without a
+function is caught.
+
+The plain netlist as one model does not fit Verilator on a 24 GB machine, and
+the planning step of its hierarchical verilation (``--hierarchical``) parses
+and elaborates the whole design in one process before it splits it. Each unit
+is therefore verilated and compiled into a library of its own with
+``--lib-create``. This is the mechanism that hierarchical verilation uses for
+a marked block, but each step is given only the unit's own file and the
+wrappers of the units inside it. The units are built one at a time, inner
+units first, and the bench is then built on the top with the wrappers and
+libraries of all units. A unit used several times (trg_comp_group) is built
+once. Every build uses ``--x-initial unique``, and the runs start every
+register at a random value (``+verilator+rand+reset+2``), which reaches the
+registers inside the libraries as well.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -592,10 +612,8 @@ Runs
 ``make gate`` runs ``make gate-test`` and ``make gate-reset``. Each target
 fails unless its real run passes and its planted run reports its own failure.
 
-Times below are wall clock on a shared machine. The netlist rows were
-measured on a netlist of the RTL before the area changes of trg_bps,
-trg_interp, trg_comp and trg_slip. ``make gate-test-rtl`` was run on the RTL
-of this revision.
+Times below are wall clock on a shared 8-core machine, with peak resident
+memory, and were measured on the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -604,22 +622,36 @@ of this revision.
    * - Step
      - Result
    * - ``make gate-synth`` (``SYN_CORES=2``)
-     - 675,857 cells, of which 129,331 flip-flops, 100,715 um2. 3,607 s,
-       peak 4.0 GB (the Yosys step).
+     - 702,560 cells, of which 132,886 flip-flops, 104,163 um2. 2,436 s,
+       peak 4.6 GB (the Yosys step).
+   * - Conversion to plain units
+     - 19 units and the top, 1.77 million gates and 132,885 flip-flops. One
+       flip-flop of trg_nco drives nothing and is removed by ``opt_clean``.
+       299 s, peak 5.6 GB (part of ``make gate-test``).
+   * - ``make gate-test``
+     - Fails (known issue). All 96 words come out in their cycles with every
+       pilot mark, superframe start, lock and slip flag as expected, but the
+       data of 36 words differs from the model by a small rotation on all
+       eight lanes. The faulty words come in blocks of four (16 symbols, the
+       BPS block of this configuration), the first at word 12, and the two power registers
+       read off (0x060 reads 0x0000b72a, expected 0x0000b6e6). The result
+       does not change with the starting values of the registers, and every
+       cell type of the netlist matches its platform model over all inputs.
+       The cause has not been found. The 19 unit libraries take 1,188 s in
+       all, the largest (trg_bps_window) 325 s at a peak of 3.1 GB, the
+       bench 17 s and each run 2.6 s. ``gate_test_fault`` fails as planted.
    * - ``make gate-reset``
      - Passes. Every control output is 0 or 1 in all 192 cycles after
        reset, ID reads its value and STATUS reads known. The Icarus build
-       takes 628 s at a peak of 7.5 GB, the run 605 s, and the whole target
-       26 minutes.
+       takes 136 s at a peak of 7.5 GB, the run 129 s at 2.8 GB, and the
+       whole target 274 s with both runs side by side.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test-rtl``
      - Passes. All 96 words match, and 18 reads and 11 writes complete as
-       expected. The Verilator build takes 383 s at a peak of 0.5 GB, and
-       each run 0.1 s. ``gate_rtl_fault`` fails as planted, with all 96
+       expected. The Verilator build takes 299 s at a peak of 0.5 GB, and
+       each run 0.2 s. ``gate_rtl_fault`` fails as planted, with all 96
        words wrong.
-   * - ``make gate-test``
-     - Not run. No netlist of this revision has been synthesized.
 
 Results
 -------
