@@ -74,7 +74,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make synth-bps-glue` | The glue of trg_bps with its group modules as black boxes, mapped by plain Yosys at `SYN_LANES` |
 | `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4) |
-| `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the flattened netlist in Verilator (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
+| `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the netlist in Verilator, one library per unit (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about 70 minutes and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
@@ -114,7 +114,7 @@ issues).
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | @MUTANTS@ | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | @CI@ | `.ci/run` |
-| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | @GATE@ | `make gate-test`, `make gate-reset` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: every control output known in all 192 cycles after reset (702,560-cell netlist of this RTL, Icarus). Vector test on the netlist: every mark, flag and cycle right, but the data of 36 of 96 words off by a small rotation (miss, known issues); it passes on the RTL top | `make gate-reset`, `make gate-test`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 
 ## Known issues
@@ -166,7 +166,11 @@ Every test label in `dv/known_failures.txt` is named below.
   repair at the flow's buffer limit (875 input registers up to 275 ps short),
   because the input minimum delay is referenced to the ideal clock and not
   to the insertion delay of the tree.
-@GATE_ISSUE@
+- `gate_test` fails, because on the LANES = 4 netlist the data of 36 of
+  96 words (blocks of four words from word 12, the BPS blocks of that run)
+  differs from the C model by a small rotation on every lane, while marks,
+  flags and timing match and the RTL top passes; the cause has not been
+  found.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
 @CI_ISSUE@
