@@ -175,4 +175,5 @@ Every test label in `dv/known_failures.txt` is named below.
   changes only reinitialization requests that the lock machine never makes.
 @CI_ISSUE@
 - Release 1.0 is not tagged, because `make pnr` has not passed for five of
-  the eight units and trg_bps misses its area budget.
+  the eight units, `gate_test` fails on the netlist and trg_bps misses its
+  area budget.
