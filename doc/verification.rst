@@ -135,8 +135,8 @@ Smallest model
 
 ``make test DV_LANES=4`` runs the main list on the LANES = 4 model, the
 smallest lane count of the design, and the LANES = 16 lists as usual.
-``DV_TESTS_16=`` on the same line leaves the LANES = 16 lists out. The run is
-not part of CI. The latency at LANES = 4 is 170 clocks, because the
+``DV_TESTS_16=`` on the same line leaves the LANES = 16 lists out, and CI
+runs it that way after ``make coverage``. The latency at LANES = 4 is 170 clocks, because the
 look-ahead of interpolation and of slip correction spans 64 words each and
 that of BPS 15 words.
 
@@ -174,8 +174,8 @@ are checked as well.
 
    * - Step
      - Result
-   * - 69 runs on the LANES = 4 model
-     - 67 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
+   * - 74 runs on the LANES = 4 model
+     - 72 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
        (pilot-only AWGN penalty). The latency is 170 clocks on every word
        in every mode.
    * - 61 runs on the LANES = 16 model
@@ -183,7 +183,7 @@ are checked as well.
        known issues.
    * - Build of the LANES = 4 model, two jobs
      - 3 min 30 s, 295 CPU seconds, 0.40 GB peak
-   * - The 69 runs at LANES = 4, four jobs
+   * - The 69 runs at LANES = 4 before the five newest tests, four jobs
      - 23 s, 74 CPU seconds
    * - Whole ``make test DV_LANES=4`` with both models built, four jobs
      - 2 min 41 s, 444 CPU seconds
@@ -1065,7 +1065,7 @@ sets the AWGN penalty. The bit-true penalty rises from 0.11 dB at no offset to
 With no frequency offset the loop leaves the NCO at a constant phase that
 changes with the seed and the lane count, so the penalty of one seed is one
 draw between those limits. The miss of ``awgn_64qam_blind`` at LANES = 16
-(0.496 dB) and its pass on the full-size model of the older RTL (0.117 dB) are
+(0.496 dB) and its pass on the full-size model (0.117 dB) are
 two such draws, not an effect of the reduced size. Over eight seeds the
 bit-true penalty lies between 0.11 and 0.93 dB at LANES = 16 and between 0.14
 and 1.05 dB at LANES = 256, and blind 64QAM meets the 0.3 dB limit only where
