@@ -74,7 +74,10 @@ module trg_bps_lane
   // Slicer levels are the odd multiples of half a grid step, so inside the outer levels the
   // error is the position within the grid step and only the outer bands need a subtraction.
   // Negative values are folded by their ones' complement, which shifts those bands by one.
-  function automatic logic [ERR_W-1:0] error(v_t value, fmt_e format);
+  // A plain signed vector rather than v_t, because the synthesis front end reads a part-select
+  // of a signed typedef as signed and would sign-extend value[G-2:0] below, which the language
+  // zero-extends.
+  function automatic logic [ERR_W-1:0] error(logic signed [V_W-1:0] value, fmt_e format);
     logic negative;
     logic [V_W-2:0] folded;
     logic [V_W-2:0] level;
