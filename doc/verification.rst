@@ -637,7 +637,18 @@ memory, and were measured on the RTL of this revision.
        read off (0x060 reads 0x0000b72a, expected 0x0000b6e6). The result
        does not change with the starting values of the registers, and every
        cell type of the netlist matches its platform model over all inputs.
-       The cause has not been found. The 19 unit libraries take 1,188 s in
+       The fault comes from the synthesis front end, not from the mapping.
+       Inside the RTL top, the library of trg_bps_group alone gives the same
+       failure, while trg_bps_window and trg_bps_pick match their RTL in
+       every cycle, and Yosys's own reading of trg_bps_group (``read_slang``
+       and ``proc``, before any mapping) differs from the RTL in the same
+       cycles as its netlist. The slang front end types a part-select of a
+       variable declared with a signed typedef as signed, although IEEE Std
+       1800-2017 (section 11.8.1) makes every part-select unsigned. In the
+       slicer error of trg_bps_lane, ``ERR_W'(value[G-2:0])`` is therefore
+       sign-extended, so the error grows by 8 wherever bit 2 of the rotated
+       coordinate is set and the outer bands are not reached (32 of 512
+       values for 16QAM, 64 for 64QAM, none for QPSK). The 19 unit libraries take 1,188 s in
        all, the largest (trg_bps_window) 325 s at a peak of 3.1 GB, the
        bench 17 s and each run 2.6 s. ``gate_test_fault`` fails as planted.
    * - ``make gate-reset``

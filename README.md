@@ -106,7 +106,7 @@ the C model in `make test` at LANES = 16 and `make test-unit` at LANES = 64,
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 26 min on 8 cores beside a synthesis run (6,905 CPU seconds, so about 58 min on 2 cores, not measured there); `make test` and `make test-unit` 558 s, `make mutants` 1,002 s | `.ci/run` |
-| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: known in all 192 cycles after reset (675,857-cell netlist of older RTL, Icarus). The vector test passes on the RTL top (96 words) and has not run on a netlist (known issues) | `make gate-reset`, `make gate-test-rtl` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: known in all 192 cycles after reset (675,857-cell netlist of older RTL, Icarus). The vector test passes on the RTL top (96 words) and fails on the 702,560-cell netlist of this RTL with 36 of 96 words wrong (known issues) | `make gate-reset`, `make gate-test-rtl`, `make gate-test` |
 | LANES = 256 model build | reported | 2 h 9 min, 12.3 GB peak (30 min of verilation at 12.0 GB), shared 8-core machine | `make build-256` |
 
 ## Known issues
@@ -156,10 +156,12 @@ Every test label in `dv/known_failures.txt` is named below.
   because a layout takes one to two hours here and trg_interp (90,858
   cells) and trg_comp (60,924 cells) exceed the routable size even at
   LANES = 4.
-- `make gate-test` has not run on a netlist, because the flattened
-  LANES = 4 netlist (about 2 million gates) did not fit Verilator or Icarus
-  in the memory of this machine, and no netlist of the current RTL has been
-  synthesized.
+- `gate_test` (`make gate-test`) fails on the LANES = 4 netlist with 36
+  words off by a small rotation and both power registers off, because the
+  slang front end of synthesis reads the part-select `value[G-2:0]` of the
+  signed typedef `v_t` in the slicer error of trg_bps_lane as signed and
+  sign-extends it, where Verilator and IEEE Std 1800-2017 (section 11.8.1)
+  take it as unsigned.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
 - `.ci/run` has not been timed on a 2-core machine, because none is
