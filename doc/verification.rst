@@ -114,8 +114,12 @@ machine:
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The model was built from the RTL of this revision, with the testbench as it
-stood before the tests ``bps_commit_stream``, ``slip_blind_idle``,
+The model was built from the RTL of this revision before the argument of
+the slicer error in ``trg_bps_lane`` was declared as a plain signed vector.
+That change alters how the synthesis front end reads a part-select and not
+what the language or the simulator reads, and ``make test`` at LANES = 16
+and 4 and ``make test-unit`` give the same results on both forms. The model
+also has the testbench as it stood before the tests ``bps_commit_stream``, ``slip_blind_idle``,
 ``slip_pb_idle``, ``rotation_sweep_pb`` and ``rotation_sweep_blind`` were
 added and before the throughput tests were given one superframe and the
 latency per step. Those five tests and the longer throughput steps have run

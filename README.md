@@ -87,9 +87,10 @@ machine.
 ## Measured results
 
 The simulation figures at LANES = 256 come from a model of this RTL
-(`make build-256`). Its testbench predates five directed tests and the
-longer throughput steps, which have run at LANES = 16 and 4 (see known
-issues).
+(`make build-256`), built before a declaration in trg_bps_lane was changed
+for synthesis (the verification chapter says why that leaves simulation
+alone). Its testbench predates five directed tests and the longer
+throughput steps, which have run at LANES = 16 and 4 (see known issues).
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
