@@ -46,9 +46,9 @@ First round
        synthesis, layout unit by unit.
      - ``make synth`` per unit at LANES = 256, which maps each group module
        once, and ``make pnr`` unit by unit.
-     - Budget missed (known issue). trg_bps_group 794, trg_bps_window 583
+     - Budget missed (known issue). trg_bps_group 775, trg_bps_window 583
        and trg_bps_pick 131 cells per lane-phase through the flow and the
-       glue 24 by plain Yosys, about 1,532 against a ceiling of 400. No
+       glue 24 by plain Yosys, about 1,513 against a ceiling of 400. No
        ``make synth`` figure for the whole trg_bps. trg_interp has 14,263
        cells per lane and trg_comp 9,173, so BPS is not the only large
        unit. ``make pnr`` has passed for trg_csr and trg_fo_track
@@ -128,7 +128,7 @@ First round
      - Latency passes at LANES = 16 (62 clocks) and at LANES = 256 (30
        clocks). Slack: trg_ingress +368, trg_pilot_est +687, trg_fo_track
        +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825,
-       trg_bps_group +292, trg_bps_window +193 and trg_bps_pick +864 ps.
+       trg_bps_group +245, trg_bps_window +193 and trg_bps_pick +864 ps.
        The whole trg_bps is not timed (known issue).
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock

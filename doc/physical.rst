@@ -707,7 +707,7 @@ From LANES = 64 on the held sums shrink to two leading groups and two
 context groups per word, and the glue is dominated by the delay lines of
 the word. At LANES = 256 three in five of its cells are flip-flops (about
 15 per lane-phase, 89 % of the area). With the glue the unit comes to about
-1,532 cells per lane-phase, the glue mapped by plain Yosys and the group
+1,513 cells per lane-phase, the glue mapped by plain Yosys and the group
 modules by the flow.
 
 The wall time grows much faster than the glue. The coarse script takes 2 to
@@ -749,12 +749,12 @@ spans up to three groups.
      - 721 MB
      - ``make synth SYN_UNITS=trg_bps_pick``
    * - trg_bps_group
-     - 406,651
-     - 794
-     - 45,987
-     - 292.3
-     - 0:06:54
-     - 2,015 MB
+     - 396,603
+     - 775
+     - 44,795
+     - 245.4
+     - 0:05:19
+     - 1,968 MB
      - ``make synth SYN_UNITS=trg_bps_group``
    * - trg_bps_window
      - 298,687
@@ -765,8 +765,11 @@ spans up to three groups.
      - 7,097 MB
      - ``make synth SYN_UNITS=trg_bps_window``
 
-Through the flow the three modules come to 794 + 583 + 131 = 1,508 cells per
-lane-phase at LANES = 256 before the glue.
+Through the flow the three modules come to 775 + 583 + 131 = 1,489 cells per
+lane-phase at LANES = 256 before the glue. The group row was measured after
+the slicer error argument of trg_bps_lane became a plain signed vector (see
+the gate-level netlist in the verification chapter). The window and argmin
+modules do not contain the lane.
 
 The window row was synthesized with ``SYN_CORES=6`` in 13 min 27 s at a peak
 of 7,097 MB, and its slack was taken by the timing step of ``make synth``
@@ -776,8 +779,8 @@ path runs from the wrapper register of the window size (``window``) through
 the tap selection and the carry-save rows to the final add of a window sum
 (polarization 1, lane 13, phase 1, bit 11).
 
-The group run, with ``SYN_LANES=256`` and ``SYN_CORES=6``, maps the 32 lanes
-inside the group, so its 794 cells per lane-phase include the lanes. It is
+The group run, with ``SYN_LANES=256`` and ``SYN_CORES=2``, maps the 32 lanes
+inside the group, so its 775 cells per lane-phase include the lanes. It is
 larger than the plain Yosys figure below (547), because the flow maps with its
 own area script. Its worst path runs from the reduced symbol of a lane to the
 pilot sign register of the group, and total negative slack is zero.

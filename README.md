@@ -105,9 +105,9 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps; of trg_bps, the group module +292, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps; of trg_bps, the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
-| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,532 (miss): group 794, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
+| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
@@ -122,7 +122,7 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 
 Every test label in `dv/known_failures.txt` is named below.
 
-- trg_bps misses its area budget with about 1,532 cells per lane-phase at
+- trg_bps misses its area budget with about 1,513 cells per lane-phase at
   LANES = 256 (ceiling 400), because the distance and sum widths of the
   bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
