@@ -96,7 +96,7 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 16 (131 runs) and LANES = 4 (74 runs) outside the known issues | `make test DV_LANES=256`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 16 (135 runs) and LANES = 4 (74 runs) outside the known issues | `make test DV_LANES=256`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
@@ -113,8 +113,8 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | @MUTANTS@ | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | @CI@ | `.ci/run` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min on 8 cores beside a 4-thread synthesis (5,447 CPU seconds, so about 45 min on 2 cores, not measured there); `make test` and `make test-unit` 449 s, `make test DV_LANES=4` 64 s, `make mutants` 454 s | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | reset: every control output known in all 192 cycles after reset (702,560-cell netlist of this RTL, Icarus). Vector test on the netlist: every mark, flag and cycle right, but the data of 36 of 96 words off by a small rotation (miss, known issues); it passes on the RTL top | `make gate-reset`, `make gate-test`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 
@@ -174,7 +174,8 @@ Every test label in `dv/known_failures.txt` is named below.
   found.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
-@CI_ISSUE@
+- `.ci/run` has not been timed on a 2-core machine, because none is
+  available here (about 45 minutes expected from its CPU time).
 - Release 1.0 is not tagged, because `make pnr` has not passed for five of
   the eight units, `gate_test` fails on the netlist and trg_bps misses its
   area budget.
