@@ -714,6 +714,16 @@ Runs
 ``make gate`` runs ``make gate-test`` and ``make gate-reset``. Each target
 fails unless its real run passes and its planted run reports its own failure.
 
+The synthesis front end (slang) types a part-select of a variable declared
+with a signed typedef as signed, although IEEE Std 1800-2017 (section
+11.8.1) makes every part-select unsigned and the simulator follows it. In
+the slicer error of trg_bps_lane this sign-extended ``value[G-2:0]`` and
+turned the BPS decision of some blocks in the netlist, so that argument is
+a plain signed vector. The other part-selects of signed typedef variables
+(in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
+own width or reduce to one bit. They were read, and are exercised only by
+this test.
+
 Times below are wall clock on a shared 8-core machine, with peak resident
 memory, and were measured on the RTL of this revision.
 
@@ -723,36 +733,19 @@ memory, and were measured on the RTL of this revision.
 
    * - Step
      - Result
-   * - ``make gate-synth`` (``SYN_CORES=2``)
-     - 702,560 cells, of which 132,886 flip-flops, 104,163 um2. 2,436 s,
-       peak 4.6 GB (the Yosys step).
+   * - ``make gate-synth`` (``SYN_CORES=4``)
+     - 701,800 cells, 104,148 um2. 1,368 s, peak 4.6 GB (the Yosys step).
    * - Conversion to plain units
-     - 19 units and the top, 1.77 million gates and 132,885 flip-flops. One
-       flip-flop of trg_nco drives nothing and is removed by ``opt_clean``.
-       299 s, peak 5.6 GB (part of ``make gate-test``).
+     - 19 units and the top. 268 s, peak 5.6 GB (part of ``make gate-test``).
    * - ``make gate-test``
-     - Fails (known issue). All 96 words come out in their cycles with every
-       pilot mark, superframe start, lock and slip flag as expected, but the
-       data of 36 words differs from the model by a small rotation on all
-       eight lanes. The faulty words come in blocks of four (16 symbols, the
-       BPS block of this configuration), the first at word 12, and the two power registers
-       read off (0x060 reads 0x0000b72a, expected 0x0000b6e6). The result
-       does not change with the starting values of the registers, and every
-       cell type of the netlist matches its platform model over all inputs.
-       The fault comes from the synthesis front end, not from the mapping.
-       Inside the RTL top, the library of trg_bps_group alone gives the same
-       failure, while trg_bps_window and trg_bps_pick match their RTL in
-       every cycle, and Yosys's own reading of trg_bps_group (``read_slang``
-       and ``proc``, before any mapping) differs from the RTL in the same
-       cycles as its netlist. The slang front end types a part-select of a
-       variable declared with a signed typedef as signed, although IEEE Std
-       1800-2017 (section 11.8.1) makes every part-select unsigned. In the
-       slicer error of trg_bps_lane, ``ERR_W'(value[G-2:0])`` is therefore
-       sign-extended, so the error grows by 8 wherever bit 2 of the rotated
-       coordinate is set and the outer bands are not reached (32 of 512
-       values for 16QAM, 64 for 64QAM, none for QPSK). The 19 unit libraries take 1,188 s in
-       all, the largest (trg_bps_window) 325 s at a peak of 3.1 GB, the
-       bench 17 s and each run 2.6 s. ``gate_test_fault`` fails as planted.
+     - Passes. All 96 words come out in their cycles and match the model in
+       data, pilot marks, superframe starts, lock and slip flags (12 words
+       with pilot marks, 32 locked, 2 with slip flags), and 18 reads and 11
+       writes complete as expected. The unit libraries take about 1,030 s,
+       the largest (trg_bps_window) 267 s at a peak of 2.6 GB, the bench
+       12 s and the run under 3 s. The whole target takes 22 min 5 s with
+       three jobs. ``gate_test_fault`` fails as planted, with all 96 words
+       wrong.
    * - ``make gate-reset``
      - Passes. Every control output is 0 or 1 in all 192 cycles after
        reset, ID reads its value and STATUS reads known. The Icarus build
