@@ -747,10 +747,11 @@ memory, and were measured on the RTL of this revision.
        three jobs. ``gate_test_fault`` fails as planted, with all 96 words
        wrong.
    * - ``make gate-reset``
-     - Passes. Every control output is 0 or 1 in all 192 cycles after
-       reset, ID reads its value and STATUS reads known. The Icarus build
-       takes 136 s at a peak of 7.5 GB, the run 129 s at 2.8 GB, and the
-       whole target 274 s with both runs side by side.
+     - Passes on the same netlist. Every control output is 0 or 1 in all
+       192 cycles after reset, ID reads its value and STATUS reads known.
+       The Icarus build takes 81 s at a peak of 7.5 GB, each run 110 s at
+       2.8 GB, and the whole target 3 min 11 s with both runs side by
+       side.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test-rtl``
