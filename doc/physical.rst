@@ -799,7 +799,10 @@ gating that follow it in the group were not timed together with the lane.
 
 The group without its lanes maps to 79,825 cells (11,600 flip-flops) with
 the plain Yosys script above, and to 114,760 cells with the flow's area
-script. With 16 instances of each group module the unit at LANES = 256 adds
+script. The plain Yosys figures of the lane and the group, and the timing of
+the lane stages above, were read before the slicer error argument of the
+lane became a plain signed vector, which removes a sign extension of three
+bits in each lane. With 16 instances of each group module the unit at LANES = 256 adds
 up as follows:
 
 .. list-table::
