@@ -114,7 +114,7 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min on 8 cores beside a 4-thread synthesis (5,447 CPU seconds, so about 45 min on 2 cores, not measured there); `make test` and `make test-unit` 449 s, `make test DV_LANES=4` 64 s, `make mutants` 454 s | `.ci/run` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 17 min on an idle 8-core machine (6,500 CPU seconds, so about 54 min on 2 cores, not measured there); `make test` and `make test-unit` 395 s, `make test DV_LANES=4` 70 s, `make mutants` 561 s | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 701,800-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator); reset: every control output known in all 192 cycles after reset (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 
@@ -170,6 +170,6 @@ Every test label in `dv/known_failures.txt` is named below.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
 - `.ci/run` has not been timed on a 2-core machine, because none is
-  available here (about 45 minutes expected from its CPU time).
+  available here (about 54 minutes expected from its CPU time).
 - Release 1.0 is not tagged, because `make pnr` has not passed for five of
   the eight units and trg_bps misses its area budget.
