@@ -53,6 +53,13 @@ def clock(seconds):
     return "%d:%02d:%02d" % (seconds // 3600, seconds // 60 % 60, seconds % 60)
 
 
+def print_columns(rows):
+    """Rows padded into columns, the last column left as it is."""
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]) - 1)]
+    for row in rows:
+        print("  ".join(row[i].ljust(widths[i]) for i in range(len(widths))) + "  " + row[-1])
+
+
 def synth_table(syn_dir, units):
     failed = []
     rows = []
@@ -94,15 +101,10 @@ def synth_table(syn_dir, units):
         paths.append((unit, names["worst_start"], names["worst_end"]))
     header = ("unit", "lanes", "cells", "per_lane", "area_um2", "wns_ps", "tns_ps",
               "synth_wall", "sta_wall", "peak_mb", "paths")
-    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header) - 1)]
-    for row in [header] + rows:
-        print("  ".join(row[i].ljust(widths[i]) for i in range(len(widths))) + "  " + row[-1])
+    print_columns([header] + rows)
     if paths:
         print()
-        header = ("unit", "worst_start", "worst_end")
-        widths = [max(len(row[i]) for row in paths + [header]) for i in range(2)]
-        for row in [header] + paths:
-            print("  ".join(row[i].ljust(widths[i]) for i in range(2)) + "  " + row[2])
+        print_columns([("unit", "worst_start", "worst_end")] + paths)
     if failed:
         print("synth failed or unparsable: " + " ".join(failed))
         return 1
@@ -180,12 +182,9 @@ def glue_table(work_dir, lanes):
         print("bps glue LANES=%s failed or unparsable: %s" % (lanes, error))
         return 1
     phases = 2 * int(lanes) * 16
-    rows = [("lanes", "cells", "flops", "area_um2", "per_lane_phase", "wall", "peak_mb"),
-            (lanes, "%d" % cells, "%d" % flops, "%.0f" % area, "%.0f" % (cells / phases),
-             clock(wall), "%.0f" % peak)]
-    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
-    for row in rows:
-        print("  ".join(row[i].ljust(widths[i]) for i in range(len(row))).rstrip())
+    print_columns([("lanes", "cells", "flops", "area_um2", "per_lane_phase", "wall", "peak_mb"),
+                   (lanes, "%d" % cells, "%d" % flops, "%.0f" % area, "%.0f" % (cells / phases),
+                    clock(wall), "%.0f" % peak)])
     return 0
 
 
