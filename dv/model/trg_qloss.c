@@ -125,6 +125,18 @@ static int point_of(const struct path *path, long index)
     return -1;
 }
 
+/* angle from the input symbol to the coarse symbol, none where either is zero */
+static int coarse_angle(const struct trg_sym *sym, int p, double *angle)
+{
+    double cross = sym->rq[p] * sym->ci[p] - sym->ri[p] * sym->cq[p];
+    double dot = sym->ri[p] * sym->ci[p] + sym->rq[p] * sym->cq[p];
+
+    if (cross == 0 && dot == 0)
+        return 0;
+    *angle = atan2(cross, dot);
+    return 1;
+}
+
 /* The phase applied by the coarse derotation is read back as the angle
  * between the input and the coarse symbol, and compared with the carrier
  * phase of the channel. In pilot-only mode it is the whole correction. */
@@ -143,11 +155,10 @@ static void add_phase_errors(struct path *path, long index)
             continue;
         long t = (word->position + i + run->spacing / 2) % run->spacing;
         for (int p = 0; p < 2; p++) {
-            double cross = sym->rq[p] * sym->ci[p] - sym->ri[p] * sym->cq[p];
-            double dot = sym->ri[p] * sym->ci[p] + sym->rq[p] * sym->cq[p];
-            if (cross == 0 && dot == 0)
+            double coarse;
+            if (!coarse_angle(sym, p, &coarse))
                 continue;
-            double error = remainder(atan2(cross, dot) - run->phase, 2.0 * TRG_PI);
+            double error = remainder(coarse - run->phase, 2.0 * TRG_PI);
             path->phase->count[point][t] += 1;
             path->phase->sum[point][t] += error;
             path->phase->square[point][t] += error * error;
@@ -175,11 +186,10 @@ static void add_search_errors(struct path *path, long index)
         if (sym->pilot)
             continue;
         for (int p = 0; p < 2; p++) {
-            double cross = sym->rq[p] * sym->ci[p] - sym->ri[p] * sym->cq[p];
-            double dot = sym->ri[p] * sym->ci[p] + sym->rq[p] * sym->cq[p];
-            if (cross == 0 && dot == 0)
+            double coarse;
+            if (!coarse_angle(sym, p, &coarse))
                 continue;
-            double coarse = remainder(atan2(cross, dot), 2.0 * TRG_PI);
+            coarse = remainder(coarse, 2.0 * TRG_PI);
             double angle = coarse + (sym->fine[p] - 16) * TRG_PI / 64 +
                            (sym->quad[p] & 3) * TRG_PI / 2;
             double error = remainder(angle - run->phase, 2.0 * TRG_PI);
