@@ -12,10 +12,23 @@ foreach port [all_inputs -no_clocks] {
     lappend data_in $port
   }
 }
-set_input_delay -max [expr {$clk_period * $io_max}] -clock clk $data_in
-set_input_delay -min [expr {$clk_period * $io_min}] -clock clk $data_in
-set_output_delay -max [expr {$clk_period * $io_max}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clk_period * $io_min}] -clock clk [all_outputs]
+
+# In the layout flow the port delays are referenced to the clock pin of an
+# input register, so that after clock tree synthesis the outside registers
+# see the same insertion delay as the unit's own. With an ideal clock the
+# reference adds nothing, so synthesis keeps plain port delays.
+set reference {}
+if { [info exists ::env(TRG_IO_REFERENCE)] && $::env(TRG_IO_REFERENCE) != "" } {
+  set pins [get_pins -quiet {in_q*/CLK}]
+  if { [llength $pins] == 0 } {
+    set pins [all_registers -clock_pins]
+  }
+  set reference [list -reference_pin [lindex $pins 0]]
+}
+set_input_delay -max [expr {$clk_period * $io_max}] -clock clk {*}$reference $data_in
+set_input_delay -min [expr {$clk_period * $io_min}] -clock clk {*}$reference $data_in
+set_output_delay -max [expr {$clk_period * $io_max}] -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {$clk_period * $io_min}] -clock clk {*}$reference [all_outputs]
 
 # Resets are false paths because they are not buffered before placement, so
 # only data pins are timed.

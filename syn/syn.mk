@@ -83,6 +83,6 @@ pnr:
 	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)
 	@echo "pnr $(UNIT) LANES=$(call pnr_lanes,$(UNIT))"
 	-@$(call ORFS,pnr,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call pnr_lanes,$(UNIT)) \
-		WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
+		TRG_IO_REFERENCE=1 WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
 	@python3 syn/summary.py pnr $(PNR_DIR)/$(UNIT) $(UNIT) > $(PNR_DIR)/$(UNIT)/summary.txt; \
 		status=$$?; cat $(PNR_DIR)/$(UNIT)/summary.txt; exit $$status
