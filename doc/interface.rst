@@ -4,109 +4,138 @@ Interface
 Trogon-CPE has one clock, two synchronous active-low resets, a streaming
 input, a streaming output and an APB4 register port. All ports are sampled
 and driven on the rising edge of ``clk``. LANES is a parameter of
-``trg_top``: 256 in the product, 16 for layout and 4 for formal proofs.
+``trg_top``, a power of two from 4 to 256, and is 256 in the product.
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 8 18 56
+   :widths: 16 7 16 15 46
 
    * - Port
      - Dir
      - Width
+     - Reset
      - Description
    * - ``clk``
      - in
      - 1
+     -
      - Clock, 585.9375 MHz in the product.
    * - ``rst_n``
      - in
      - 1
+     -
      - Datapath reset, synchronous, active low.
    * - ``presetn``
      - in
      - 1
+     -
      - Register file reset, synchronous, active low.
    * - ``paddr``
      - in
      - 12
+     -
      - APB address. Bits 1:0 are ignored.
    * - ``psel``
      - in
      - 1
+     -
      - APB select.
    * - ``penable``
      - in
      - 1
+     -
      - APB enable.
    * - ``pwrite``
      - in
      - 1
+     -
      - APB write.
    * - ``pwdata``
      - in
      - 32
+     -
      - APB write data.
    * - ``pstrb``
      - in
      - 4
+     -
      - APB write strobes, one per byte.
    * - ``pprot``
      - in
      - 3
-     - APB protection. Ignored; every access is permitted.
+     -
+     - APB protection. Ignored, so every access is permitted.
    * - ``prdata``
      - out
      - 32
-     - APB read data.
+     - undefined
+     - APB read data, defined when a read completes.
    * - ``pready``
      - out
      - 1
-     - APB ready. Low while ``presetn`` is asserted.
+     - 0 (``presetn``)
+     - APB ready.
    * - ``pslverr``
      - out
      - 1
-     - APB error, valid with ``pready``.
+     - undefined
+     - APB error, defined when a transfer completes.
    * - ``in_valid``
      - in
      - 1
+     -
      - The input word is valid.
    * - ``in_sof``
      - in
      - 1
+     -
      - The input word starts a superframe. Ignored when ``in_valid`` is low.
    * - ``in_data``
      - in
      - 2 x LANES x 16
-     - Input symbols.
+     -
+     - Input symbols. Ignored when ``in_valid`` is low.
    * - ``out_valid``
      - out
      - 1
+     - 0 (``rst_n``)
      - The output word is valid.
    * - ``out_sof``
      - out
      - 1
+     - 0 (``rst_n``)
      - The output word started a superframe. Low when ``out_valid`` is low.
    * - ``out_data``
      - out
      - 2 x LANES x 16
+     - undefined
      - Output symbols. Undefined when ``out_valid`` is low.
    * - ``out_pilot``
      - out
      - LANES
+     - 0 (``rst_n``)
      - Pilot mark per lane, common to both polarizations. Low when
        ``out_valid`` is low.
    * - ``out_lock``
      - out
      - 1
+     - 0 (``rst_n``)
      - Lock flag of the word. Low when ``out_valid`` is low.
    * - ``out_slip``
      - out
      - 2
+     - 0 (``rst_n``)
      - Slip flag of the word, bit 0 for X and bit 1 for Y. Low when
        ``out_valid`` is low.
+
+The reset column gives the value that an output holds while the named reset
+is in effect (see Resets). After both resets every output except ``prdata``
+and ``out_data`` is 0 or 1, also when the registers started unknown.
+Constraints on the input and output delays are given in the physical design
+chapter.
 
 Symbol packing
 --------------
@@ -164,9 +193,11 @@ visibility rule of the algorithm chapter states, so a gap changes the result
 of the words before it but never delays them.
 
 Each accepted word gets a 16-bit sequence number that counts accepted words
-from 0 after the datapath reset and wraps. Loops count words through it:
-their results depend on the sequence of valid words, not on the clocks
-between them.
+from 0 after the datapath reset and wraps. Loops count words through it, so
+their results depend on the sequence of valid words and not on the clocks
+between them. The wrap is not visible. The start-up rules of the algorithm
+chapter for the first K_FO and K_FLAG words apply once after each datapath
+reset.
 
 Output flags
 ------------
@@ -192,52 +223,70 @@ Resets
        the NCO, the loop, all context, the lock state machine and the LFSR
        jump engine, and loads the documented defaults into the active
        register set and the active jump tables. While it is asserted
-       ``in_valid`` is ignored and ``out_valid`` is low. The APB port keeps
-       working, and a pending commit request stays pending.
+       ``in_valid`` is ignored and ``out_valid`` is low. The superframe in
+       progress is not resumed, and words stay unframed until the next
+       superframe start. The APB port keeps working. The shadow set, a
+       pending commit request, the counters, their snapshot and the power
+       registers keep their values. Note that the active set then differs
+       from the shadow set until the next commit.
    * - ``presetn``
      - Loads the defaults into the shadow register set, clears the commit
        request, the counters, their snapshot and the power registers, and
        holds ``pready`` low, so no transfer completes. It does not touch the
-       active register set or the datapath. The LFSR jump engine restarts on
-       the default shadow taps.
+       active register set, the datapath, STATUS.LOCK, STATUS.FRAMED or
+       FREQ. The LFSR jump engine restarts on the default shadow taps.
 
-A reset is in effect at every rising edge at which it is sampled low. Its
-effect shows in the cycle after such an edge: ``out_valid`` is low from the
+Both resets must be applied after power-up, because no control register has
+an initial value. A reset of one clock is enough.
+
+A reset is in effect at every rising edge at which it is sampled low, and its
+effect shows in the cycle after such an edge. ``out_valid`` is low from the
 cycle after the first edge at which ``rst_n`` is sampled low, so a word due at
-the output in the cycle in which ``rst_n`` is first asserted still appears, and
+the output in the cycle in which ``rst_n`` is first asserted still appears.
+The first word accepted after ``rst_n`` is the word present at the first edge
+at which ``rst_n`` is sampled high. A transfer in progress when ``rst_n`` is
+asserted completes normally.
+
 ``pready`` is low from the cycle after the first edge at which ``presetn`` is
-sampled low. The
-first word accepted after ``rst_n`` is the word present at the first edge at
-which ``rst_n`` is sampled high. ``pready`` rises in the cycle after the first
-edge at which ``presetn`` is sampled high, so an access whose setup phase is
-in the first cycle after the reset completes without wait states. An access
-phase that ends at the first edge at which ``presetn`` is sampled low still
-completes with ``pready`` high, but a write in it is lost. A transfer in
-progress when ``rst_n`` is asserted completes normally.
+sampled low. An access phase that ends at that edge still completes with
+``pready`` high, but a write in it is lost. ``pready`` rises in the cycle
+after the first edge at which ``presetn`` is sampled high, so an access whose
+setup phase is in the first cycle after the reset completes without wait
+states. A transfer that reaches its access phase while ``presetn`` is in
+effect waits, because ``pready`` is low, and completes at the second edge at
+which ``presetn`` is sampled high.
 
 APB4 protocol
 -------------
 
-Transfers have no wait states outside reset. An access completes in its
-access phase with ``pready`` high. A read returns the value held before the
-edge at which it completes, so an event at that edge shows only in a later
-read. ``pslverr`` is set for an address that is
-not in the register map and for a write to a read-only register; such a write
-has no effect and such a read returns 0. A write to a read-write register
-writes each byte whose ``pstrb`` bit is set and leaves the other bytes
-unchanged. Reads ignore ``pstrb``. Bits not defined in a register read as 0
-and ignore writes.
+Transfers have no wait states outside reset, so a transfer completes at the
+edge that ends its access phase, with ``pready`` high. Transfers can follow
+one another without an idle cycle, which completes one transfer at every
+second edge. A read returns the value held before the edge at which it
+completes, so an event at that edge shows only in a later read, and a read
+sees every write that completed at an earlier edge.
+
+The register map covers the offsets 0x000 to 0x030, 0x040 to 0x054, 0x060
+and 0x064. ``pslverr`` is set for a read or write at any other offset and for
+a write to a read-only register, whatever its strobes. Such a write has no
+effect, and a read outside the map returns 0. Reads of mapped registers never
+set ``pslverr``. A write to a read-write register writes each byte whose
+``pstrb`` bit is set and leaves the other bytes unchanged. Reads ignore
+``pstrb``. Bits not defined in a register read as 0 and ignore writes.
 
 Register map
 ------------
 
 Offsets are byte addresses. The mode registers from MODE to SLIP form the
 shadow set. Software writes them and then writes COMMIT, and the set is copied
-to the active set at the next superframe start, as described under Commit.
-Reads of the mode registers return the shadow value. The reset column gives
-the value after ``presetn``. STATUS.LOCK, STATUS.FRAMED and FREQ belong to
-the datapath instead and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0
-after either reset until the jump tables are ready (see Commit).
+to the active set at the next superframe start at which the jump tables are
+ready, as described under Commit. Reads of the mode registers return the
+shadow value, and the active set cannot be read.
+
+The reset column gives the value after both resets. ``presetn`` alone resets
+every register except STATUS.LOCK, STATUS.FRAMED and FREQ, which belong to the
+datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 after either
+reset until the jump tables are ready (see Commit).
 
 .. list-table::
    :header-rows: 1
@@ -260,12 +309,16 @@ after either reset until the jump tables are ready (see Commit).
      - Commands, taken when a write with ``pstrb[0]`` set holds a 1.
        Bit 0 COMMIT requests a commit and reads as the commit pending bit.
        Bit 1 SNAPSHOT copies the counters to their readable registers.
-       Bit 2 CLEAR zeroes the counters. Bits 1 and 2 read as 0.
+       Bit 2 CLEAR zeroes the counters and leaves their snapshot, PILOT_POWER
+       and ERROR_POWER unchanged. Bits 1 and 2 read as 0. A write of 0 has
+       no effect, so a pending request is removed only by a commit or by
+       ``presetn``.
    * - 0x008
      - STATUS
      - RO
      - 0x00000000
-     - Bit 0 LOCK, the current state of the lock state machine. Bit 1
+     - Bit 0 LOCK, the state of the lock state machine after the last word
+       whose register effects have taken place (see Counters). Bit 1
        COMMIT_PENDING. Bit 2 TABLES_READY, the jump tables for the shadow
        taps and spacing are ready. Bit 3 FRAMED, a superframe start has been
        received since the datapath reset.
@@ -273,8 +326,9 @@ after either reset until the jump tables are ready (see Commit).
      - FREQ
      - RO
      - 0x00000000
-     - Bits 23:0, the NCO increment of the most recent word, sign-extended to
-       32 bits. Units of 2^-24 turns per symbol.
+     - The NCO increment of the last accepted word in bits 23:0, with bit 23
+       repeated in bits 31:24. Units of 2^-24 turns per symbol. A positive
+       value removes a carrier phase that grows from symbol to symbol.
    * - 0x010
      - MODE
      - RW
@@ -291,17 +345,17 @@ after either reset until the jump tables are ready (see Commit).
      - LFSR_TAPS
      - RW
      - 0x48000000
-     - Tap mask T of the pilot LFSRs.
+     - Bits 31:0, the tap mask T of the pilot LFSRs.
    * - 0x01C
      - SEED_X
      - RW
      - 0x00000001
-     - LFSR seed of polarization X.
+     - Bits 31:0, the LFSR seed of polarization X.
    * - 0x020
      - SEED_Y
      - RW
      - 0x0000ACE1
-     - LFSR seed of polarization Y.
+     - Bits 31:0, the LFSR seed of polarization Y.
    * - 0x024
      - LOOP
      - RW
@@ -313,8 +367,8 @@ after either reset until the jump tables are ready (see Commit).
      - LOOP_INIT
      - RW
      - 0x00000000
-     - Bits 23:0, initial increment, two's complement, clamped to +/-FMAX
-       when used.
+     - Bits 23:0 INCREMENT, the initial increment, two's complement,
+       clamped to +/-FMAX when used.
    * - 0x02C
      - LOCK
      - RW
@@ -365,7 +419,8 @@ after either reset until the jump tables are ready (see Commit).
      - ERROR_POWER
      - RO
      - 0x00000000
-     - Error power of the last closed lock window, saturated to 32 bits.
+     - Error power of the last closed lock window, saturated to 32 bits and
+       not scaled by ERR_SHIFT.
 
 Field encodings and defaults
 ----------------------------
@@ -438,8 +493,8 @@ Field encodings and defaults
      - Shift 0 to 15
      - none
      - 10
-   * - LOOP_INIT
-     - Increment
+   * - INCREMENT
+     - Initial increment
      - beyond +/-FMAX acts clamped
      - 0
    * - WIN_LOG2
@@ -482,6 +537,9 @@ whatever its strobes, and at every edge at which either reset is sampled low.
 With e the last such edge, TABLES_READY reads 0 after edges e to e + 19 and
 1 from edge e + 20 on, so the first edge that can commit on the new tables is
 e + 21. A commit at edge e itself still uses the tables of the previous run.
+Because either reset restarts the engine, no commit is taken at the first 20
+edges after a reset, and a superframe start there leaves a pending request
+pending.
 
 Requests that meet
 ------------------
@@ -493,8 +551,12 @@ Requests that meet
    * - Same edge
      - Outcome
    * - Write to a mode register and a commit
-     - The active set receives the value from before the write; the write
-       lands in the shadow set.
+     - The active set receives the value from before the write, and the
+       write lands in the shadow set.
+   * - Read and a commit
+     - The read returns the value from before the edge, so CTRL.COMMIT and
+       STATUS.COMMIT_PENDING still read 1. The mode registers read the
+       shadow set, which a commit does not change.
    * - Write of COMMIT and a superframe start, no request pending
      - No commit at that word. The request is set and waits for the next
        superframe start.
@@ -504,19 +566,22 @@ Requests that meet
        superframe start at which the tables are ready.
    * - Write to LFSR_TAPS or MODE while a commit is pending
      - The commit waits until the tables for the new values are ready.
-   * - Commit and ``rst_n`` asserted
-     - The reset wins. The active set takes the defaults and the request
-       stays pending.
+   * - Superframe start with a request pending, and ``rst_n`` asserted
+     - The reset wins, so the word is not accepted and nothing is
+       committed. The active set takes the defaults and the request stays
+       pending.
+   * - Write of COMMIT and ``rst_n`` asserted
+     - The request is set.
    * - SNAPSHOT and a counter increment
-     - The snapshot receives the value before the increment; the counter
-       keeps the increment.
+     - The snapshot receives the value before the increment, and the
+       counter keeps the increment.
    * - CLEAR and a counter increment
-     - The counter becomes 0; the increment is lost.
+     - The counter becomes 0 and the increment is lost.
    * - SNAPSHOT and CLEAR in one write
-     - The snapshot receives the values before the clear; the counters
+     - The snapshot receives the values before the clear, and the counters
        become 0.
    * - ``presetn`` and any APB write
-     - The reset wins.
+     - The reset wins and the write is lost.
    * - ``presetn`` and a commit
      - The commit is taken with the shadow set from before the edge. The
        shadow set then holds its defaults and the request is clear.
@@ -540,3 +605,6 @@ symbols count per polarization, and only for words with the lock flag set.
 The lock-loss counter counts transitions out of lock, and the superframe
 counter counts accepted superframe-start words. The counters are readable
 only through their snapshot registers.
+
+A closed window loads PILOT_POWER and ERROR_POWER at the same edge, but they
+are read in two transfers, so a window can close between the two reads.
