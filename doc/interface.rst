@@ -152,10 +152,11 @@ Streaming
 A word is accepted on every rising edge at which ``rst_n`` and ``in_valid``
 are high. There is no backpressure. Valid may drop for any number of clocks.
 
-Every accepted word leaves exactly once and in order. A word presented at
-the input in cycle c is presented at the output in cycle c + LATENCY, so
-``out_valid`` is ``in_valid`` delayed by LATENCY cycles outside reset.
-LATENCY is 30 at LANES = 256 in every mode and through every commit.
+Every accepted word leaves exactly once and in order unless a datapath reset
+discards it (see Resets). A word presented at the input in cycle c is
+presented at the output in cycle c + LATENCY, so ``out_valid`` is
+``in_valid`` delayed by LATENCY cycles outside reset. LATENCY is 30 at
+LANES = 256 in every mode and through every commit.
 
 At other LANES the look-ahead of interpolation, blind phase search and slip
 correction spans several words, which lengthens the pipeline. With integer
