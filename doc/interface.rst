@@ -71,8 +71,8 @@ Ports
    * - ``prdata``
      - out
      - 32
-     - undefined
-     - APB read data, defined when a read completes.
+     - not reset
+     - APB read data (see Output paths).
    * - ``pready``
      - out
      - 1
@@ -81,8 +81,8 @@ Ports
    * - ``pslverr``
      - out
      - 1
-     - undefined
-     - APB error, defined when a transfer completes.
+     - 0 (``presetn``)
+     - APB error (see Output paths).
    * - ``in_valid``
      - in
      - 1
@@ -132,10 +132,41 @@ Ports
        ``out_valid`` is low.
 
 The reset column gives the value that an output holds while the named reset
-is in effect (see Resets). After both resets every output except ``prdata``
-and ``out_data`` is 0 or 1, also when the registers started unknown.
+is in effect (see Resets). After both resets every output except
+``out_data`` is 0 or 1, also when the registers started unknown.
 Constraints on the input and output delays are given in the physical design
 chapter.
+
+Output paths
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Output
+     - Source
+   * - ``out_valid``, ``out_sof``, ``out_data``, ``out_pilot``,
+       ``out_lock``, ``out_slip``
+     - Registers.
+   * - ``pready``
+     - A register that takes the value of ``presetn`` at every edge.
+   * - ``prdata``
+     - Combinational from ``paddr``, ``psel`` and ``pwrite``. It shows the
+       addressed register while ``psel`` is high and ``pwrite`` low, and is
+       0 in every other cycle, in reset as well. ``penable`` is not used, so
+       the read data is present from the setup phase on.
+   * - ``pslverr``
+     - Combinational from ``paddr``, ``psel``, ``penable`` and ``pwrite``,
+       gated by the ``pready`` register. It can be high only in an access
+       phase with ``pready`` high.
+
+The paths from ``paddr``, ``psel``, ``penable`` and ``pwrite`` to ``prdata``
+and ``pslverr`` are the only paths from an input to an output within one
+clock. No other input and neither reset reaches an output without passing a
+register. The unit runs of the physical design chapter register every port of
+``trg_csr``, so they time these two paths from register to register and not
+against the port delays.
 
 Symbol packing
 --------------
@@ -249,8 +280,12 @@ at which ``rst_n`` is sampled high. A transfer in progress when ``rst_n`` is
 asserted completes normally.
 
 ``pready`` is low from the cycle after the first edge at which ``presetn`` is
-sampled low. An access phase that ends at that edge still completes with
-``pready`` high, but a write in it is lost. ``pready`` rises in the cycle
+sampled low, and ``pslverr`` is low with it. An access phase that ends at that
+edge still completes with ``pready`` high, because ``pready`` was loaded at the
+edge before. A read in it returns the value held before the edge, with
+``pslverr`` set by the usual rules, and a write in it is lost. While
+``presetn`` is in effect ``prdata`` still shows the addressed register
+whenever ``psel`` is high and ``pwrite`` low. ``pready`` rises in the cycle
 after the first edge at which ``presetn`` is sampled high, so an access whose
 setup phase is in the first cycle after the reset completes without wait
 states. A transfer that reaches its access phase while ``presetn`` is in
@@ -261,11 +296,12 @@ APB4 protocol
 -------------
 
 Transfers have no wait states outside reset, so a transfer completes at the
-edge that ends its access phase, with ``pready`` high. Transfers can follow
-one another without an idle cycle, which completes one transfer at every
-second edge. A read returns the value held before the edge at which it
-completes, so an event at that edge shows only in a later read, and a read
-sees every write that completed at an earlier edge.
+edge that ends its access phase, with ``pready`` high. ``pready`` is high in
+every cycle outside reset, also between transfers while ``psel`` is low.
+Transfers can follow one another without an idle cycle, which completes one
+transfer at every second edge. A read returns the value held before the edge
+at which it completes, so an event at that edge shows only in a later read,
+and a read sees every write that completed at an earlier edge.
 
 The register map covers the offsets 0x000 to 0x030, 0x040 to 0x054, 0x060
 and 0x064. ``pslverr`` is set for a read or write at any other offset and for
@@ -274,6 +310,42 @@ effect, and a read outside the map returns 0. Reads of mapped registers never
 set ``pslverr``. A write to a read-write register writes each byte whose
 ``pstrb`` bit is set and leaves the other bytes unchanged. Reads ignore
 ``pstrb``. Bits not defined in a register read as 0 and ignore writes.
+
+The block does not track the phases of a transfer. Every edge at which
+``psel``, ``penable`` and ``pready`` are high completes a transfer with the
+``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` present at that edge, and
+nothing is sampled in the setup phase. Bus sequences outside the APB4
+protocol therefore have the following outcomes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Sequence
+     - Outcome
+   * - ``penable`` high without a setup phase before it
+     - The cycle acts as an access phase, and the transfer completes at its
+       end. A write takes effect.
+   * - ``psel`` low in the access phase
+     - No transfer completes and nothing is written. ``pready`` stays high,
+       ``pslverr`` low and ``prdata`` 0.
+   * - ``psel`` and ``penable`` held high after the edge that completed a
+       transfer
+     - Every further edge completes another transfer. A read is repeated
+       without side effects. A write is repeated, so a held write to MODE or
+       LFSR_TAPS restarts the jump engine at every edge, a held CLEAR zeroes
+       the counters at every edge, and a held COMMIT sets the request again
+       after a commit taken during the hold, which commits the set a second
+       time at a later superframe start.
+   * - ``paddr``, ``pwrite``, ``pwdata`` or ``pstrb`` changed between the
+       setup and the access phase
+     - The transfer uses the values at the edge at which it completes.
+
+The bus master must therefore follow the APB4 protocol. Every access phase
+must follow a setup phase with ``penable`` low, ``psel`` must stay high
+through the access phase, ``penable`` must be low in the cycle after the edge
+that completed a transfer, and ``paddr``, ``pwrite``, ``pwdata`` and
+``pstrb`` must be stable from the setup phase to the end of the access phase.
 
 Register map
 ------------
@@ -609,3 +681,25 @@ only through their snapshot registers.
 
 A closed window loads PILOT_POWER and ERROR_POWER at the same edge, but they
 are read in two transfers, so a window can close between the two reads.
+
+SNR estimate
+------------
+
+PILOT_POWER sums oI^2 + oQ^2 and ERROR_POWER sums (oI - pI)^2 + (oQ - pQ)^2
+over the pilots of both polarizations in the last closed lock window, where o
+is the output symbol and p the known pilot, both at the scale of the 8-bit
+output (pilot components of +/-36). The pilot power includes the noise,
+because it is taken from the received symbols, so the noise is subtracted to
+obtain the signal. The SNR at the pilot symbols is estimated as::
+
+    SNR = (PILOT_POWER - ERROR_POWER) / ERROR_POWER
+
+Both sums run over the same pilots, so the pilot count cancels and WIN_LOG2
+does not enter. A window is bad for the lock state machine when this estimate
+is below 2^ERR_SHIFT - 1. The error power also contains the residual phase
+error, the rounding of the output to 8 bits and any gain error of the input
+against the pilot amplitude, so the estimate reads low when these are not
+small against the noise. It is not defined when ERROR_POWER is 0, when
+ERROR_POWER is not below PILOT_POWER or when either register is saturated.
+The pilot symbols have the power 2592, so a payload of mean symbol power Es
+at the same scale has the SNR estimate times Es / 2592.

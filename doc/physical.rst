@@ -44,8 +44,21 @@ Flow settings
 The constraint file defines one clock of 1706.7 ps (585.9375 MHz). Data
 inputs and outputs have a maximum delay of 20 % and a minimum delay of 5 % of
 the period. The resets ``rst_n`` and ``presetn`` are false paths because they
-are not buffered before placement, so a timing figure taken before placement
-covers data pins only.
+are not buffered before placement. ``make pnr`` reads the same constraint
+file, so they stay false paths after placement and clock tree synthesis, and
+every timing figure in this chapter covers data pins only.
+
+Both resets are synchronous. Every register that they reset samples them at
+the rising edge of ``clk``, and they also enter the next-state logic of some
+registers in ``trg_csr`` and the jump engine (the commit decision, the
+counters, the power registers and the restart of the tables). The design
+therefore assumes that the system drives each reset from a register clocked
+by ``clk`` and asserts and releases it synchronously, and that the reset net
+with its buffer tree meets setup and hold at every register like a data
+input. A reset that changes close to an edge can be taken by some registers
+and missed by others, which splits its effect across two cycles. ``rst_n``
+reaches registers in every unit, so at LANES = 256 its tree must be built
+and timed when the block is integrated.
 
 Unit wrappers
 -------------
@@ -989,6 +1002,7 @@ The following were not run, so no figure above stands for them:
   14 min 20 s. The window module has the same logic at LANES = 64 as at 256,
   because the lane count changes only the width of its group index, of
   which it uses the two low bits.
-- Hold timing and reset paths before placement. Resets are false paths
-  there, and hold is checked only by ``make pnr``.
+- Timing of the reset paths, before or after placement. Resets are false
+  paths in every run.
+- Hold timing before placement. Hold is checked only by ``make pnr``.
 - ``make pnr`` for trg_interp, trg_bps, trg_slip and trg_comp.
