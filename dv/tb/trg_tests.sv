@@ -154,7 +154,7 @@ package trg_tests_pkg;
 
     // superframe starts are held back until the commit can be taken, so the
     // channel and the block change framing at the same word
-    task commit_set(bit write_seeds = 1'b1);
+    task commit_set(bit write_seeds = 1'b1, bit follow = 1'b1);
       stream.hold_sof = 1'b1;
       reg_write(REG_MODE, mode_word());
       reg_write(REG_LFSR_TAPS, taps);
@@ -163,8 +163,12 @@ package trg_tests_pkg;
         reg_write(REG_SEED_Y, seed_y);
       end
       reg_write(REG_CTRL, 32'h1, 4'h1);
-      channel_follow();
+      if (follow) channel_follow();
       stream.hold_sof = 1'b0;
+    endtask
+
+    // BPS and LOOP belong to the mode tests
+    virtual task write_modes();
     endtask
 
     task background_reads();
@@ -206,13 +210,29 @@ package trg_tests_pkg;
       clocks(latency + 8);
     endtask
 
-    task start();
+    // SLIP and LOCK are written ahead of the set where given. An unframed
+    // start leaves the channel unframed and the background reads off.
+    task start(bit modes = 1'b0, longint lock = -1, longint floor = -1, bit framed = 1'b1);
       stream.running = 1'b0;
       apb.idle();
       reset_both(4);
-      commit_set();
+      if (floor >= 0) reg_write(REG_SLIP, 32'(floor));
+      if (lock >= 0) reg_write(REG_LOCK, 32'(lock));
+      if (modes) write_modes();
+      commit_set(1'b1, framed);
       stream.running = 1'b1;
-      reading = 1'b1;
+      if (framed) reading = 1'b1;
+    endtask
+
+    // the active set is back at its defaults after rst_n, so the commit is requested again
+    task reset_and_commit(int length);
+      stream.hold_sof = 1'b1;
+      vif.rst_n <= 1'b0;
+      clocks(length);
+      vif.rst_n <= 1'b1;
+      tables_written();
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      stream.hold_sof = 1'b0;
     endtask
 
     function void check_ber_zero(int point = 0);

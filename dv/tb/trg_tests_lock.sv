@@ -30,13 +30,7 @@ package trg_tests_lock_pkg;
       longint    limit;
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
       trg_channel_set_noise(channel, 24.0);
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      reg_write(REG_LOCK, QUICK_LOCK);
-      commit_set();
-      stream.running = 1'b1;
-      reading = 1'b1;
+      start(.lock(QUICK_LOCK));
 
       for (int k = 0; k < 8; k++) begin
         limit = stream.words + 8 * sf_words;

@@ -58,20 +58,32 @@ package trg_tests_modes_pkg;
       return 32'(loop_enable) | 32'(gain_p & 15) << 4 | 32'(gain_i & 15) << 8;
     endfunction
 
-    task commit_modes(bit write_seeds = 1'b1);
+    virtual task write_modes();
       reg_write(REG_BPS, bps_register());
       reg_write(REG_LOOP, loop_register());
       reg_write(REG_LOOP_INIT, 32'(loop_init) & 32'h00ff_ffff);
+    endtask
+
+    task commit_modes(bit write_seeds = 1'b1);
+      write_modes();
       commit_set(write_seeds);
     endtask
 
-    task start_modes();
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      commit_modes();
-      stream.running = 1'b1;
-      reading = 1'b1;
+    task start_modes(longint lock = -1, longint floor = -1);
+      start(1'b1, lock, floor);
+    endtask
+
+    // BPS alone ahead of the set, then STATUS until the commit is taken
+    task commit_bps(int superframes, string what);
+      bit [31:0] status;
+      longint    limit;
+      reg_write(REG_BPS, bps_register());
+      commit_set(1'b0);
+      limit = stream.words + superframes * sf_words;
+      do begin
+        reg_read(REG_STATUS, status);
+        if (stream.words > limit) fail({what, " not taken"});
+      end while (status[1]);
     endtask
 
     function void modes_from_plusargs();
@@ -267,8 +279,6 @@ package trg_tests_modes_pkg;
       int gap_percent = 0;
       int pick;
       int choice;
-      bit [31:0] status;
-      longint limit;
       // a set written just after a superframe start is taken at the next
       // one without holding it back for the jump tables
       sf_words = words_at_16(36);
@@ -302,14 +312,7 @@ package trg_tests_modes_pkg;
         offset   = trg_rng_below(rng, spacing);
         pol_avg  = trg_rng_below(rng, 2) != 0;
         trg_channel_set_noise(channel, snr[format] + trg_rng_below(rng, 4));
-        reg_write(REG_BPS, bps_register());
-        commit_set(1'b0);
-
-        limit = stream.words + 2 * sf_words;
-        do begin
-          reg_read(REG_STATUS, status);
-          if (stream.words > limit) fail($sformatf("commit of combination %0d not taken", choice));
-        end while (status[1]);
+        commit_bps(2, $sformatf("commit of combination %0d", choice));
         run_words((stream.words / sf_words + trg_rng_below(rng, 2)) * sf_words + 1 - stream.words);
       end
       stream.gap_kind = GAP_NONE;
@@ -337,8 +340,6 @@ package trg_tests_modes_pkg;
       int        dwell = 6;
       int        steps = 128;
       int        group;
-      bit [31:0] status;
-      longint    limit;
       real       skew;
       real       ber;
       est_mode = EST_BLIND;
@@ -365,13 +366,7 @@ package trg_tests_modes_pkg;
         end
         if (sweep == 0) begin
           phases = 16;
-          reg_write(REG_BPS, bps_register());
-          commit_set(1'b0);
-          limit = stream.words + 3 * sf_words;
-          do begin
-            reg_read(REG_STATUS, status);
-            if (stream.words > limit) fail("commit of 16 test phases not taken");
-          end while (status[1]);
+          commit_bps(3, "commit of 16 test phases");
           run_words(2 * dwell);
         end
       end
@@ -746,15 +741,8 @@ package trg_tests_modes_pkg;
       commit_modes(1'b0);
       track(hz, scale, dead_zone(), "enabled again", acquired);
 
-      // the active set returns to its defaults, so the set is committed again
       quiet_register_port();
-      stream.hold_sof = 1'b1;
-      vif.rst_n <= 1'b0;
-      clocks(3);
-      vif.rst_n <= 1'b1;
-      tables_written();
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      stream.hold_sof = 1'b0;
+      reset_and_commit(3);
       reading = 1'b1;
       track(hz, scale, dead_zone(), "after a datapath reset", acquired);
       drain();

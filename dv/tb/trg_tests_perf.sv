@@ -206,16 +206,6 @@ package trg_tests_perf_pkg;
       return value < 0.0 ? -value : value;
     endfunction
 
-    task start_with_lock(bit [31:0] lock);
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      reg_write(REG_LOCK, lock);
-      commit_modes();
-      stream.running = 1'b1;
-      reading = 1'b1;
-    endtask
-
     // frequency loop
 
     task freq_mean(longint words, output real mean);
@@ -357,13 +347,7 @@ package trg_tests_perf_pkg;
       hold_offset(hz, 512, "spacing commit");
 
       quiet_register_port();
-      stream.hold_sof = 1'b1;
-      vif.rst_n <= 1'b0;
-      clocks(3);
-      vif.rst_n <= 1'b1;
-      tables_written();
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      stream.hold_sof = 1'b0;
+      reset_and_commit(3);
       reading = 1'b1;
       hold_offset(hz, scale, "after a datapath reset");
       report_acquisition();
@@ -389,7 +373,7 @@ package trg_tests_perf_pkg;
       loop_init = increment_of(hz);
       set_noise(20.0);
       set_phase(0.0, hz, 0.4);
-      start_with_lock(SHORT_LOCK);
+      start_modes(SHORT_LOCK);
       freq_reading = 1'b1;
       await_lock(sf_words + 16 * words_per_window(3) + 2 * latency, "with the signal");
 
@@ -437,7 +421,7 @@ package trg_tests_perf_pkg;
       int window_words = words_per_window(int'(lock & 32'hf));
       set_noise(18.0);
       set_phase(100e3, 1e6, 0.4);
-      start_with_lock(lock);
+      start_modes(lock);
       run_words(2 * sf_words);
       power_reading = 1'b1;
       for (int k = 0; k < 6; k++) begin
@@ -450,14 +434,8 @@ package trg_tests_perf_pkg;
           if (power_change == seen) fail("no window close seen");
           clocks(trg_rng_below(setup, 3));
         end
-        stream.hold_sof = 1'b1;
         $display("NOTE %s: reset of %0d clocks at cycle %0d", name, 1 + k % 3, vif.cycle);
-        vif.rst_n <= 1'b0;
-        clocks(1 + k % 3);
-        vif.rst_n <= 1'b1;
-        tables_written();
-        reg_write(REG_CTRL, 32'h1, 4'h1);
-        stream.hold_sof = 1'b0;
+        reset_and_commit(1 + k % 3);
         run_words(sf_words + 3 * window_words + 2 * latency);
       end
       power_reading = 1'b0;

@@ -282,21 +282,6 @@ package trg_tests_regs_pkg;
       end
     endtask
 
-    // reset, shadow set and commit request written, stream still unframed
-    task start_unframed();
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      stream.hold_sof = 1'b1;
-      reg_write(REG_MODE, mode_word());
-      reg_write(REG_LFSR_TAPS, taps);
-      reg_write(REG_SEED_X, seed_x);
-      reg_write(REG_SEED_Y, seed_y);
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      stream.hold_sof = 1'b0;
-      stream.running = 1'b1;
-    endtask
-
     function void expect_same(bit [31:0] now[6], bit [31:0] then[6], string what);
       for (int c = 0; c < 5; c++)
         if (now[c] != then[c])
@@ -319,7 +304,7 @@ package trg_tests_regs_pkg;
       window_words = words_per_window(hdr("WIN_LOG2_DEFAULT"));
       trg_channel_set_noise(channel, 24.0);
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
-      start_unframed();
+      start(.framed(1'b0));
 
       run_words((lock_run + 2) * window_words + K_FLAG + latency);
       read_named("STATUS", status);
@@ -361,7 +346,7 @@ package trg_tests_regs_pkg;
       window_words = words_per_window(hdr("WIN_LOG2_DEFAULT"));
       idle_frames = (2 * loss_run * window_words + sf_words - 1) / sf_words;
       trg_channel_set_noise(channel, 24.0);
-      start_unframed();
+      start(.framed(1'b0));
 
       // noise from the first superframe on, never locked
       inject(FILL_NOISE, idle_frames, 1'b1, 1'b0);
