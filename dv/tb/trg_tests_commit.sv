@@ -312,16 +312,12 @@ package trg_tests_commit_pkg;
       offset   = trg_rng_below(setup, spacing);
       pol_avg  = trg_rng_below(setup, 2) != 0;
       est_mode = EST_BLIND;
-      phases   = 16;
-      sliding  = 1'b1;
-      window   = 32;
-      joint    = 1'b1;
+      set_bps(16, 1'b1, 32, 1'b1);
       build_plan();
       check_plan();
       trg_channel_set_noise(channel, snr[format]);
       trg_channel_set_phase(channel, 1e6, 20e6, 0.1 * trg_rng_below(setup, 63));
-      notes.push_back($sformatf("%s, %0d steps, superframes of %0d words", mode_text(), plan.size(), sf_words));
-
+      note_mode($sformatf(", %0d steps, superframes of %0d words", plan.size(), sf_words));
       start_modes();
       written_est = est_mode;
       watching = 1'b1;

@@ -22,17 +22,6 @@ package trg_tests_slip_pkg;
                           "slip_idle"};
     endfunction
 
-    task start_slip();
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      reg_write(REG_SLIP, 32'(floor_value));
-      reg_write(REG_LOCK, lock_value);
-      commit_modes();
-      stream.running = 1'b1;
-      reading = 1'b1;
-    endtask
-
     task commit_floor(int value);
       floor_value = value;
       reg_write(REG_SLIP, 32'(floor_value));
@@ -75,7 +64,6 @@ package trg_tests_slip_pkg;
       real offset_hz;
       longint next_step;
       bit [31:0] counters[6];
-      est_mode = EST_BLIND;
       format   = trg_rng_below(setup, 3);
       phases   = trg_rng_below(setup, 2) ? 16 : 8;
       sliding  = trg_rng_below(setup, 2) != 0;
@@ -93,12 +81,12 @@ package trg_tests_slip_pkg;
       // wider pilot spacing tracks less phase noise
       linewidth = 5e5 * (1 + trg_rng_below(setup, 4)) * 32 / spacing;
       offset_hz = 1e5 * (trg_rng_below(setup, 41) - 20);
-      modes_from_plusargs();
+      choose_mode(EST_BLIND, format);
       trg_channel_set_noise(channel, snr);
       trg_channel_set_phase(channel, linewidth, offset_hz, 0.1 * trg_rng_below(setup, 63));
-      notes.push_back($sformatf("%s, floor %0d, LOCK %h, %0.0f dB, %0.1f MHz linewidth, %0.1f MHz offset, superframe %0d words",
-                                mode_text(), floor_value, lock_value, snr, linewidth / 1e6, offset_hz / 1e6, sf_words));
-      start_slip();
+      note_mode($sformatf(", floor %0d, LOCK %h, %0.0f dB, %0.1f MHz linewidth, %0.1f MHz offset, superframe %0d words",
+                          floor_value, lock_value, snr, linewidth / 1e6, offset_hz / 1e6, sf_words));
+      start_modes(lock_value, floor_value);
       if (trg_rng_below(setup, 2) != 0) begin
         stream.gap_kind = GAP_RANDOM;
         stream.gap_percent = 3;
@@ -137,8 +125,8 @@ package trg_tests_slip_pkg;
       // comes early at any lane count
       lock_value = 32'h0002_0823;
       trg_channel_set_noise(channel, 24.0);
-      notes.push_back(mode_text());
-      start_slip();
+      note_mode();
+      start_modes(lock_value, floor_value);
       await_lock(400 * 256 / lanes, "before the steps");
       for (int k = 0; k < 6; k++) begin
         quiet_register_port();
@@ -166,8 +154,8 @@ package trg_tests_slip_pkg;
       // pilots give a magnitude of about 287 at unit gain and 143 at half gain
       floor_value = 200;
       trg_channel_set_phase(channel, 0.0, 0.0, PI / 2);
-      notes.push_back($sformatf("%s, floor %0d", mode_text(), floor_value));
-      start_slip();
+      note_mode($sformatf(", floor %0d", floor_value));
+      start_modes(lock_value, floor_value);
       while (stream.words < scale) begin
         trg_channel_set_signal(channel, gain[trg_rng_below(rng, 2)]);
         if (stream.words % 16 == 5) step_ahead(2, trg_rng_below(rng, lanes), quarter_step());
@@ -189,8 +177,8 @@ package trg_tests_slip_pkg;
       floor_value = 1023;
       trg_channel_set_signal(channel, 4.0);
       trg_channel_set_phase(channel, 0.0, 0.0, PI);
-      notes.push_back($sformatf("%s, gain 4, floors 1023, 1024, 1023", mode_text()));
-      start_slip();
+      note_mode(", gain 4, floors 1023, 1024, 1023");
+      start_modes(lock_value, floor_value);
       run_words(scale / 3);
       commit_floor(1024);
       run_words(scale / 3);
@@ -254,9 +242,7 @@ package trg_tests_slip_pkg;
       longint    latest;
       longint    earliest;
       longint    flags[2];
-      est_mode = EST_BLIND;
-      format = FORMAT_16QAM;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       void'($value$plusargs("NOISE_SNR=%f", noise_snr));
       window_words = words_per_window(int'(lock_value[3:0]));
       loss_run = lock_value[15:8] == 0 ? 1 : int'(lock_value[15:8]);
@@ -264,9 +250,9 @@ package trg_tests_slip_pkg;
       budget = 200000 + 40 * longint'((lock_run + loss_run + 6) * window_words);
       trg_channel_set_noise(channel, 24.0);
       trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
-      notes.push_back($sformatf("%s, LOCK %h, %0d words per window, noise alone at %0.1f dB", mode_text(),
-                                lock_value, window_words, noise_snr));
-      start_slip();
+      note_mode($sformatf(", LOCK %h, %0d words per window, noise alone at %0.1f dB", lock_value,
+                          window_words, noise_snr));
+      start_modes(lock_value, floor_value);
       status_polling = 1'b1;
       await_lock((lock_run + 3) * window_words + 4 * sf_words + latency, "on the clean stream");
       run_words(window_words);
@@ -356,16 +342,14 @@ package trg_tests_slip_pkg;
     // both polarizations about pi/16 off.
     task test_pol_skew();
       real snr;
-      est_mode = EST_BLIND;
-      format = FORMAT_16QAM;
       joint = 1'b0;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       snr = trg_snr_for_ber(format, 1e-2);
       trg_channel_set_noise(channel, snr);
       trg_channel_set_phase(channel, 0.0, 0.0, 0.1);
       trg_channel_set_skew(channel, PI / 8);
       trg_channel_set_point(channel, 0, 2 * sf_words);
-      notes.push_back($sformatf("%s, Y at pi/8 from X", mode_text()));
+      note_mode(", Y at pi/8 from X");
       start_modes();
       run_words(scale + 2 * sf_words);
       drain();
@@ -424,18 +408,15 @@ package trg_tests_slip_pkg;
       int     steps;
       est_mode    = EST_BLIND;
       format      = FORMAT_QPSK;
-      phases      = 16;
-      sliding     = 1'b0;
-      window      = 16;
-      joint       = 1'b0;
       spacing     = 64;
       offset      = 0;
       loop_enable = 1'b0;
+      set_bps(16, 1'b0, 16, 1'b0);
       trg_channel_set_noise(channel, 200.0);
       trg_channel_set_phase(channel, 0.0, 0.0, -PI / 8);
-      notes.push_back(mode_text());
       next_step = spacing / 2;
-      start_slip();
+      note_mode();
+      start_modes(lock_value, floor_value);
       while (stream.words < scale) begin
         while (word_of(next_step) <= stream.words + 3) begin
           trg_channel_set_step(channel, next_step, steps % 2 ? -PI / 4 : PI / 4);
