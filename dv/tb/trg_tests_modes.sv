@@ -58,21 +58,47 @@ package trg_tests_modes_pkg;
       return 32'(loop_enable) | 32'(gain_p & 15) << 4 | 32'(gain_i & 15) << 8;
     endfunction
 
-    task commit_modes(bit write_seeds = 1'b1);
+    virtual task write_modes();
       reg_write(REG_BPS, bps_register());
       reg_write(REG_LOOP, loop_register());
       reg_write(REG_LOOP_INIT, 32'(loop_init) & 32'h00ff_ffff);
+    endtask
+
+    task commit_modes(bit write_seeds = 1'b1);
+      write_modes();
       commit_set(write_seeds);
     endtask
 
-    task start_modes();
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      commit_modes();
-      stream.running = 1'b1;
-      reading = 1'b1;
+    task start_modes(longint lock = -1, longint floor = -1);
+      start(1'b1, lock, floor);
     endtask
+
+    // BPS alone ahead of the set, then STATUS until the commit is taken
+    task commit_bps(int superframes, string what);
+      bit [31:0] status;
+      longint    limit;
+      reg_write(REG_BPS, bps_register());
+      commit_set(1'b0);
+      limit = stream.words + superframes * sf_words;
+      do begin
+        reg_read(REG_STATUS, status);
+        if (stream.words > limit) fail({what, " not taken"});
+      end while (status[1]);
+    endtask
+
+    function void set_bps(int test_phases, bit sliding_window, int window_size, bit joint_sums);
+      phases  = test_phases;
+      sliding = sliding_window;
+      window  = window_size;
+      joint   = joint_sums;
+    endfunction
+
+    // a test's own estimation mode and format, with the plusargs over every field
+    function void choose_mode(int est, int fmt = FORMAT_16QAM);
+      est_mode = est;
+      format   = fmt;
+      modes_from_plusargs();
+    endfunction
 
     function void modes_from_plusargs();
       int value;
@@ -93,6 +119,10 @@ package trg_tests_modes_pkg;
       return $sformatf("format %0d est %0d phases %0d %s window %0d %s, S %0d offset %0d pol_avg %0d",
                        format, est_mode, phases, sliding ? "sliding" : "block", window,
                        joint ? "joint" : "per pol", spacing, offset, pol_avg);
+    endfunction
+
+    function void note_mode(string detail = "");
+      notes.push_back({mode_text(), detail});
     endfunction
 
     task watch_ports();
@@ -177,12 +207,11 @@ package trg_tests_modes_pkg;
     task test_bps_mode();
       real snr[3] = '{12.0, 18.0, 24.0};
       real ber;
-      est_mode = EST_BPS;
-      modes_from_plusargs();
+      choose_mode(EST_BPS);
       trg_channel_set_noise(channel, snr[format > 2 ? 2 : format]);
       trg_channel_set_phase(channel, 1e6, 20e6, 0.1 + 0.7 * trg_rng_below(setup, 9));
       trg_channel_set_point(channel, 0, 8);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       run_words(scale);
       drain();
@@ -199,12 +228,11 @@ package trg_tests_modes_pkg;
 
     // averaging windows cut by gaps of every kind, in both averaging modes
     task test_bps_gaps();
-      est_mode = EST_BLIND;
       window = 64;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       trg_channel_set_noise(channel, 20.0);
       trg_channel_set_phase(channel, 1e6, 10e6, 0.4);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       stream.gap_kind = GAP_PERIODIC;
       stream.gap_period = 1;
@@ -246,11 +274,8 @@ package trg_tests_modes_pkg;
       run_words(sf_words + 3);
       foreach (plan[k]) begin
         est_mode = plan[k][0];
-        phases   = plan[k][1];
-        sliding  = plan[k][2] != 0;
-        window   = plan[k][3];
-        joint    = plan[k][4] != 0;
         format   = plan[k][5];
+        set_bps(plan[k][1], plan[k][2] != 0, plan[k][3], plan[k][4] != 0);
         spacing  = 32 << (k % 3);
         offset   = (k * 37) % spacing;
         commit_modes(1'b0);
@@ -267,8 +292,6 @@ package trg_tests_modes_pkg;
       int gap_percent = 0;
       int pick;
       int choice;
-      bit [31:0] status;
-      longint limit;
       // a set written just after a superframe start is taken at the next
       // one without holding it back for the jump tables
       sf_words = words_at_16(36);
@@ -294,22 +317,12 @@ package trg_tests_modes_pkg;
         choice   = order[k];
         format   = choice % 3;
         est_mode = choice / 3 % 2 ? EST_BLIND : EST_BPS;
-        phases   = choice / 6 % 2 ? 16 : 8;
-        sliding  = choice / 12 % 2 != 0;
-        window   = 16 << (choice / 24 % 3);
-        joint    = choice / 72 != 0;
+        set_bps(choice / 6 % 2 ? 16 : 8, choice / 12 % 2 != 0, 16 << (choice / 24 % 3), choice / 72 != 0);
         spacing  = trg_rng_below(rng, 4) == 0 ? 64 : 32;
         offset   = trg_rng_below(rng, spacing);
         pol_avg  = trg_rng_below(rng, 2) != 0;
         trg_channel_set_noise(channel, snr[format] + trg_rng_below(rng, 4));
-        reg_write(REG_BPS, bps_register());
-        commit_set(1'b0);
-
-        limit = stream.words + 2 * sf_words;
-        do begin
-          reg_read(REG_STATUS, status);
-          if (stream.words > limit) fail($sformatf("commit of combination %0d not taken", choice));
-        end while (status[1]);
+        commit_bps(2, $sformatf("commit of combination %0d", choice));
         run_words((stream.words / sf_words + trg_rng_below(rng, 2)) * sf_words + 1 - stream.words);
       end
       stream.gap_kind = GAP_NONE;
@@ -337,22 +350,15 @@ package trg_tests_modes_pkg;
       int        dwell = 6;
       int        steps = 128;
       int        group;
-      bit [31:0] status;
-      longint    limit;
       real       skew;
       real       ber;
-      est_mode = EST_BLIND;
-      format   = FORMAT_16QAM;
-      phases   = 8;
-      sliding  = 1'b1;
-      window   = 32;
-      joint    = 1'b0;
-      pol_avg  = 1'b1;
-      modes_from_plusargs();
+      set_bps(8, 1'b1, 32, 1'b0);
+      pol_avg = 1'b1;
+      choose_mode(EST_BLIND);
       trg_channel_set_noise(channel, 20.0);
       trg_channel_set_phase(channel, 0.0, 0.0, 0.2);
       trg_channel_set_skew(channel, -PI / 4);
-      notes.push_back($sformatf("%s, skew swept over pi/2 in %0d steps of %0d words", mode_text(), steps, dwell));
+      note_mode($sformatf(", skew swept over pi/2 in %0d steps of %0d words", steps, dwell));
       start_modes();
       run_words(2 * sf_words);
       trg_channel_set_point(channel, 1, 0);
@@ -365,13 +371,7 @@ package trg_tests_modes_pkg;
         end
         if (sweep == 0) begin
           phases = 16;
-          reg_write(REG_BPS, bps_register());
-          commit_set(1'b0);
-          limit = stream.words + 3 * sf_words;
-          do begin
-            reg_read(REG_STATUS, status);
-            if (stream.words > limit) fail("commit of 16 test phases not taken");
-          end while (status[1]);
+          commit_bps(3, "commit of 16 test phases");
           run_words(2 * dwell);
         end
       end
@@ -400,15 +400,13 @@ package trg_tests_modes_pkg;
       real linewidth = 5e6;
       real snr = 12.0;
       bit [31:0] counters[6];
-      est_mode = EST_BLIND;
-      format = FORMAT_16QAM;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       void'($value$plusargs("LINEWIDTH=%f", linewidth));
       void'($value$plusargs("SNR=%f", snr));
       trg_channel_set_noise(channel, snr);
       trg_channel_set_phase(channel, linewidth, 0.0, 0.0);
       trg_channel_set_point(channel, 0, 48);
-      notes.push_back($sformatf("%s, %0.1f dB, %0.0f kHz", mode_text(), snr, linewidth / 1e3));
+      note_mode($sformatf(", %0.1f dB, %0.0f kHz", snr, linewidth / 1e3));
       start_modes();
       run_words(scale);
       quiet_register_port();
@@ -431,11 +429,9 @@ package trg_tests_modes_pkg;
       longint step;
       longint flagged;
       real steps[3] = '{PI / 2 + PI / 8, -PI / 2, -PI / 8 - PI};
-      est_mode = EST_BLIND;
-      format = FORMAT_16QAM;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       trg_channel_set_noise(channel, 24.0);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       await_lock(400 * 256 / lanes, "before the steps");
       trg_channel_set_point(channel, 1, 0);
@@ -483,11 +479,10 @@ package trg_tests_modes_pkg;
     task test_slip_start();
       int turns = 1;
       longint first;
-      est_mode = EST_BLIND;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       void'($value$plusargs("TURNS=%d", turns));
       trg_channel_set_phase(channel, 0.0, 0.0, turns * PI / 2);
-      notes.push_back($sformatf("%s, %0d quarter turns", mode_text(), turns));
+      note_mode($sformatf(", %0d quarter turns", turns));
       start_modes();
       run_words(scale);
       drain();
@@ -515,13 +510,12 @@ package trg_tests_modes_pkg;
       bit [31:0] earlier[6];
       bit [31:0] later[6];
       real step_size = PI / 2 + PI / 8;
-      est_mode = EST_BLIND;
       spacing = 128;
       offset = 0;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       if ($test$plusargs("QUARTER")) step_size = PI / 2;
       trg_channel_set_noise(channel, 24.0);
-      notes.push_back($sformatf("%s, step %0.3f rad", mode_text(), step_size));
+      note_mode($sformatf(", step %0.3f rad", step_size));
       start_modes();
       await_lock(400 * 256 / lanes, "before the step");
       trg_channel_set_point(channel, 1, 0);
@@ -577,15 +571,13 @@ package trg_tests_modes_pkg;
       real allowed;
       bit [31:0] counters[6];
       int settle = words_at_16(48);
-      format = FORMAT_QPSK;
-      est_mode = EST_BLIND;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND, FORMAT_QPSK);
       void'($value$plusargs("SNR=%f", snr));
       strict = $test$plusargs("STRICT");
       per_word = lanes > spacing ? lanes / spacing : 1;
       trg_channel_set_noise(channel, snr);
       trg_channel_set_point(channel, 0, settle);
-      notes.push_back($sformatf("%s, %0.1f dB", mode_text(), snr));
+      note_mode($sformatf(", %0.1f dB", snr));
       start_modes();
       run_words(settle);
       while (stream.words < scale) begin
@@ -668,13 +660,12 @@ package trg_tests_modes_pkg;
       int ramp_words = 1024;
       int tolerance;
       longint acquired;
-      est_mode = EST_PILOT;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       tolerance = dead_zone();
       void'($value$plusargs("RAMP=%d", ramp_words));
       trg_channel_set_noise(channel, 20.0);
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       track(0.0, scale, tolerance, "start", acquired);
       foreach (plan[k]) begin
@@ -695,12 +686,11 @@ package trg_tests_modes_pkg;
     task test_freq_noise();
       longint acquired;
       longint rises;
-      est_mode = EST_PILOT;
       spacing = 128;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       trg_channel_set_noise(channel, 20.0);
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       track(0.0, scale / 2, dead_zone(), "before the stretch", acquired);
       await_lock(400 * 256 / lanes, "before the stretch");
@@ -726,13 +716,12 @@ package trg_tests_modes_pkg;
     task test_freq_restart();
       longint acquired;
       real hz = 100e6;
-      est_mode = EST_PILOT;
       spacing = 64;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       void'($value$plusargs("HZ=%f", hz));
       trg_channel_set_noise(channel, 20.0);
       trg_channel_set_phase(channel, 100e3, hz, 0.0);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       track(hz, scale, dead_zone(), "first", acquired);
 
@@ -746,15 +735,8 @@ package trg_tests_modes_pkg;
       commit_modes(1'b0);
       track(hz, scale, dead_zone(), "enabled again", acquired);
 
-      // the active set returns to its defaults, so the set is committed again
       quiet_register_port();
-      stream.hold_sof = 1'b1;
-      vif.rst_n <= 1'b0;
-      clocks(3);
-      vif.rst_n <= 1'b1;
-      tables_written();
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      stream.hold_sof = 1'b0;
+      reset_and_commit(3);
       reading = 1'b1;
       track(hz, scale, dead_zone(), "after a datapath reset", acquired);
       drain();

@@ -206,16 +206,6 @@ package trg_tests_perf_pkg;
       return value < 0.0 ? -value : value;
     endfunction
 
-    task start_with_lock(bit [31:0] lock);
-      stream.running = 1'b0;
-      apb.idle();
-      reset_both(4);
-      reg_write(REG_LOCK, lock);
-      commit_modes();
-      stream.running = 1'b1;
-      reading = 1'b1;
-    endtask
-
     // frequency loop
 
     task freq_mean(longint words, output real mean);
@@ -293,11 +283,10 @@ package trg_tests_perf_pkg;
     // steps to +/-100 and +/-200 MHz with phase noise off at 20 dB
     task test_loop_step();
       real plan[] = '{100e6, -100e6, 200e6, -200e6};
-      est_mode = EST_PILOT;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       set_noise(20.0);
       set_phase(0.0, 0.0, 0.4);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       hold_offset(0.0, 512, "start");
       foreach (plan[k]) begin
@@ -309,12 +298,11 @@ package trg_tests_perf_pkg;
 
     task test_loop_ramp();
       int ramp_words = 4096;
-      est_mode = EST_PILOT;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       void'($value$plusargs("RAMP=%d", ramp_words));
       set_noise(20.0);
       set_phase(0.0, 0.0, 0.4);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       hold_offset(0.0, 512, "start");
       ramp(0.0, 200e6, ramp_words, "ramp to 200 MHz");
@@ -329,13 +317,12 @@ package trg_tests_perf_pkg;
     task test_loop_restart();
       bit [31:0] value;
       real hz = 100e6;
-      est_mode = EST_PILOT;
       spacing = 64;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       void'($value$plusargs("HZ=%f", hz));
       set_noise(20.0);
       set_phase(0.0, hz, 0.4);
-      notes.push_back(mode_text());
+      note_mode();
       start_modes();
       hold_offset(hz, scale, "first acquisition");
 
@@ -357,13 +344,7 @@ package trg_tests_perf_pkg;
       hold_offset(hz, 512, "spacing commit");
 
       quiet_register_port();
-      stream.hold_sof = 1'b1;
-      vif.rst_n <= 1'b0;
-      clocks(3);
-      vif.rst_n <= 1'b1;
-      tables_written();
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      stream.hold_sof = 1'b0;
+      reset_and_commit(3);
       reading = 1'b1;
       hold_offset(hz, scale, "after a datapath reset");
       report_acquisition();
@@ -382,14 +363,13 @@ package trg_tests_perf_pkg;
       real hz = 150e6;
       real freq;
       longint limit;
-      est_mode = EST_PILOT;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       gain_p = 4;
       gain_i = 7;
       loop_init = increment_of(hz);
       set_noise(20.0);
       set_phase(0.0, hz, 0.4);
-      start_with_lock(SHORT_LOCK);
+      start_modes(SHORT_LOCK);
       freq_reading = 1'b1;
       await_lock(sf_words + 16 * words_per_window(3) + 2 * latency, "with the signal");
 
@@ -437,7 +417,7 @@ package trg_tests_perf_pkg;
       int window_words = words_per_window(int'(lock & 32'hf));
       set_noise(18.0);
       set_phase(100e3, 1e6, 0.4);
-      start_with_lock(lock);
+      start_modes(lock);
       run_words(2 * sf_words);
       power_reading = 1'b1;
       for (int k = 0; k < 6; k++) begin
@@ -450,14 +430,8 @@ package trg_tests_perf_pkg;
           if (power_change == seen) fail("no window close seen");
           clocks(trg_rng_below(setup, 3));
         end
-        stream.hold_sof = 1'b1;
         $display("NOTE %s: reset of %0d clocks at cycle %0d", name, 1 + k % 3, vif.cycle);
-        vif.rst_n <= 1'b0;
-        clocks(1 + k % 3);
-        vif.rst_n <= 1'b1;
-        tables_written();
-        reg_write(REG_CTRL, 32'h1, 4'h1);
-        stream.hold_sof = 1'b0;
+        reset_and_commit(1 + k % 3);
         run_words(sf_words + 3 * window_words + 2 * latency);
       end
       power_reading = 1'b0;
@@ -467,8 +441,7 @@ package trg_tests_perf_pkg;
     task test_awgn();
       real snr;
       real limit = 0.3;
-      est_mode = EST_PILOT;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       snr = trg_snr_for_ber(format, 1e-2);
       void'($value$plusargs("SNR=%f", snr));
       void'($value$plusargs("LIMIT=%f", limit));
@@ -539,9 +512,7 @@ package trg_tests_perf_pkg;
       real theory;
       real required;
       real required_double = -1.0;
-      est_mode = EST_PILOT;
-      format = FORMAT_16QAM;
-      modes_from_plusargs();
+      choose_mode(EST_PILOT);
       rsnr_sweep(low, step, count, linewidth, dispersion);
 
       theory = trg_snr_for_ber(format, 1e-2);
@@ -560,8 +531,7 @@ package trg_tests_perf_pkg;
     task test_slip_count();
       bit [31:0] value[6];
       real snr = 8.0;
-      est_mode = EST_BLIND;
-      modes_from_plusargs();
+      choose_mode(EST_BLIND);
       void'($value$plusargs("SNR=%f", snr));
       set_noise(snr);
       set_phase(1e6, 0.0, 0.0);
