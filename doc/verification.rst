@@ -671,9 +671,13 @@ a marked block, but each step is given only the unit's own file and the
 wrappers of the units inside it. The units are built one at a time, inner
 units first, and the bench is then built on the top with the wrappers and
 libraries of all units. A unit used several times (trg_comp_group) is built
-once. Every build uses ``--x-initial unique``, and the runs start every
-register at a random value (``+verilator+rand+reset+2``), which reaches the
-registers inside the libraries as well.
+once. A library is kept while it is newer than its unit's file and than
+``$(BUILD)/gate/lib/options.txt``, which holds the Verilator version and the
+library options and is rewritten only when they change. The benches depend
+on ``$(BUILD)/gate/bench_options.txt`` in the same way. Every build uses
+``--x-initial unique``, and the runs start every register at a random value
+(``+verilator+rand+reset+2``), which reaches the registers inside the
+libraries as well.
 
 Reset from X
 ~~~~~~~~~~~~

@@ -63,29 +63,62 @@ gate-vectors: $(GATE_DIR)/trg_gate_vectors
 	$< $(GATE_VECTORS) $(GATE_LANES) $(GATE_SEED) $(GATE_VECTOR_ARGS) | tee $(GATE_VECTORS)/vectors.log
 
 # registers start at random values (+verilator+rand+reset+2 in the runs)
-GATE_BENCH_VERILATOR = verilator --binary --timing --verilate-jobs $(DV_BUILD_JOBS) --output-split 20000 \
-	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-initial unique --x-assign unique \
-	--top-module tb_gate_vectors -GLANES=$(GATE_LANES)
+GATE_BENCH_OPTIONS = --binary --timing --output-split 20000 -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps --x-initial unique --x-assign unique --top-module tb_gate_vectors -GLANES=$(GATE_LANES)
+GATE_BENCH_VERILATOR = verilator --verilate-jobs $(DV_BUILD_JOBS) $(GATE_BENCH_OPTIONS)
 
 # The whole plain netlist does not fit one Verilator process here, and the
 # planning step of --hierarchical holds all of it as well. Each unit is
 # therefore verilated and compiled on its own into a library, one at a time
 # and inner units first, and the bench is built on the top with the wrappers
-# of the units. A library newer than its unit's file is kept. The libraries
-# are linked outer units first, so that each finds the inner ones it calls.
+# of the units. A library newer than both its unit's file and the stamp below
+# is kept. The libraries are linked outer units first, so that each finds the
+# inner ones it calls.
 # Verilator would join the C++ of a large unit into one file per build job,
 # which gcc takes hours over, so that grouping is turned off. The DFG
 # optimizer takes trg_bps past 7 GB (1.5 GB without it), and the units are
 # compiled at -O0, which builds about four times faster than -O1.
-GATE_LIB_VERILATOR = verilator --cc --build --verilate-jobs $(DV_BUILD_JOBS) --build-jobs $(DV_BUILD_JOBS) \
-	--output-split 20000 --output-groups 0 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -CFLAGS -O0
+GATE_LIB_OPTIONS = --cc --build --output-split 20000 --output-groups 0 -fno-dfg -Wno-fatal -Wno-lint \
+	-Wno-style --x-initial unique --x-assign unique -CFLAGS -O0
+GATE_LIB_VERILATOR = verilator --verilate-jobs $(DV_BUILD_JOBS) --build-jobs $(DV_BUILD_JOBS) $(GATE_LIB_OPTIONS)
 GATE_LIB = $(GATE_DIR)/lib
 
-$(GATE_DIR)/top/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)/units.txt
+# Each stamp holds the Verilator version and the options that shape a build,
+# job counts aside, and a library or bench older than its stamp is built
+# again. A stamp is rewritten only when its text changes. The comparison runs
+# Verilator, so it is made only when a goal of this file is given.
+GATE_LIB_STAMP = $(GATE_LIB)/options.txt
+GATE_BENCH_STAMP = $(GATE_DIR)/bench_options.txt
+GATE_VERSION := $(if $(filter gate% $(GATE_DIR)/%,$(MAKECMDGOALS) $(abspath $(MAKECMDGOALS))),$(shell verilator --version))
+GATE_LIB_TEXT = $(strip $(GATE_VERSION) $(GATE_LIB_OPTIONS))
+GATE_BENCH_TEXT = $(strip $(GATE_VERSION) $(GATE_BENCH_OPTIONS))
+GATE_LIB_SAVED = $(strip $(file < $(GATE_LIB_STAMP)))
+GATE_BENCH_SAVED = $(strip $(file < $(GATE_BENCH_STAMP)))
+
+ifneq ($(GATE_VERSION),)
+ifneq ($(GATE_LIB_SAVED),$(GATE_LIB_TEXT))
+$(GATE_LIB_STAMP): gate-stamp-force
+endif
+ifneq ($(GATE_BENCH_SAVED),$(GATE_BENCH_TEXT))
+$(GATE_BENCH_STAMP): gate-stamp-force
+endif
+endif
+
+.PHONY: gate-stamp-force
+gate-stamp-force:
+
+$(GATE_LIB_STAMP):
+	@mkdir -p $(@D)
+	echo '$(GATE_LIB_TEXT)' > $@
+
+$(GATE_BENCH_STAMP):
+	@mkdir -p $(@D)
+	echo '$(GATE_BENCH_TEXT)' > $@
+
+$(GATE_DIR)/top/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)/units.txt $(GATE_LIB_STAMP) $(GATE_BENCH_STAMP)
 	@mkdir -p $(GATE_LIB); wrappers=; \
 	for unit in $$(cat $(GATE_PLAIN)/units.txt); do \
-	  if test $(GATE_LIB)/$$unit.a -nt $(GATE_PLAIN)/$$unit.v; then \
+	  if test $(GATE_LIB)/$$unit.a -nt $(GATE_PLAIN)/$$unit.v && test $(GATE_LIB)/$$unit.a -nt $(GATE_LIB_STAMP); then \
 	    wrappers="$$wrappers $(GATE_LIB)/$$unit/$$unit.sv"; continue; \
 	  fi; \
 	  echo "verilate $$unit"; rm -rf $(GATE_LIB)/$$unit $(GATE_LIB)/$$unit.a; \
@@ -103,7 +136,7 @@ $(GATE_DIR)/top/Vtb: dv/gate/tb_gate_vectors.sv $(GATE_PLAIN)/units.txt
 	@cat $(@D)/build.time
 
 # the same bench and vectors on the RTL top
-$(GATE_DIR)/rtl/Vtb: dv/gate/tb_gate_vectors.sv dv/gate/trg_top_gate_rtl.sv $(RTL_SRC)
+$(GATE_DIR)/rtl/Vtb: dv/gate/tb_gate_vectors.sv dv/gate/trg_top_gate_rtl.sv $(RTL_SRC) $(GATE_BENCH_STAMP)
 	@mkdir -p $(@D)
 	@rm -f $@
 	$(GATE_TIME) -o $(@D)/build.time $(GATE_BENCH_VERILATOR) --Mdir $(@D) -o Vtb --build-jobs $(DV_BUILD_JOBS) \
