@@ -6,9 +6,12 @@ harness in ``dv/formal`` that instantiates the design, leaves every input
 free and states the properties as immediate assertions over history
 registers kept in the harness. The first edge of every run is a datapath
 reset (in the commit proof also a register reset). Registers without a reset
-start from any value. ``make formal`` runs every proof and fails unless every
-task ends in PASS, so a time-out, an error or an induction that does not
-close fails the target.
+start from any value. The stream and commit harnesses include the same
+instance of ``trg_top`` with its output nets and the flag of the first edge
+from ``dv/formal/trg_formal_top.svh``, and each states its own reset
+assumption. ``make formal`` runs every proof and fails unless every task ends
+in PASS, so a time-out, an error or an induction that does not close fails
+the target.
 
 All proofs are unbounded. The k-induction runs close at the stated depth
 because the harness also asserts the content of every register stage of the

@@ -16,3 +16,4 @@ prep -top trg_commit_formal
 [files]
 rtl ../../rtl
 trg_commit_formal.sv
+trg_formal_top.svh

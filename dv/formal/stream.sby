@@ -18,3 +18,4 @@ prep -top trg_stream_formal
 [files]
 rtl ../../rtl
 trg_stream_formal.sv
+trg_formal_top.svh
