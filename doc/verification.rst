@@ -39,9 +39,12 @@ Running
    * - ``make test``
      - The regression with fixed seeds on the LANES = 16 model, and on the
        LANES = 256 model with ``DV_LANES=256``. Tests listed in
-       ``dv/known_failures.txt`` run and report but do not fail it. A
-       time-out, a crash or a log without a verdict fails a test even when it
-       is listed.
+       ``dv/known_failures.txt`` run and report but do not fail it. An entry
+       ``label@N`` excuses the run at LANES = N only, and a bare label
+       excuses the run at every lane count. A listed run that passes is
+       reported on a ``known failure passes`` line and does not fail the
+       regression. A time-out, a crash or a log without a verdict fails a
+       test even when it is listed.
    * - ``make coverage``
      - Functional and code coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``

@@ -82,8 +82,9 @@ DV_SIZED_256 = $(DV_SIZED_256_PERF) $(DV_SIZED_256_MODES)
 DV_MAIN = $(if $(filter 256,$(DV_LANES)),$(DV_TESTS),$(filter-out $(addsuffix :%,$(DV_SIZED_256)),$(DV_TESTS)))
 DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))
 
-# tests that fail today and are listed in the README as known issues; they run
-# and report, but do not fail the regression
+# Tests that fail today, each named in the README known issues. A listed run
+# still runs and reports but does not fail the regression. An entry label@N
+# excuses the runs at LANES = N only, a bare label every lane count.
 DV_KNOWN = dv/known_failures.txt
 # runs whose label matches this extended regular expression
 DV_SELECT ?= .
@@ -104,13 +105,13 @@ build-256: $(BUILD)/l256/Vtb
 build-16: $(BUILD)/l16/Vtb
 
 comma := ,
-dv_run = $(word 2,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=$(word 4,$(1)) \
+dv_run = $(word 2,$(1))@$(word 1,$(1)) $(BUILD)/l$(word 1,$(1))/Vtb +TEST=$(word 3,$(1)) +SEED=$(word 4,$(1)) \
 	$(wordlist 5,$(words $(1)),$(1)) +WORDS=$(DV_WORDS) $(call dv_coverage_file,$(BUILD)/logs/$(word 2,$(1)))
 
 test: $(if $(DV_TESTS),$(BUILD)/l$(DV_LANES)/Vtb) $(if $(DV_TESTS_16),$(BUILD)/l16/Vtb)
 	@rm -f $(BUILD)/logs/*.dat
 	@printf '%s\n' $(foreach run,$(DV_RUNS),'$(call dv_run,$(subst :, ,$(subst $(comma), ,$(run))))') | \
-		grep -E '^[^ ]*($(DV_SELECT))' | python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
+		grep -E '^[^ @]*($(DV_SELECT))' | python3 scripts/verdict.py $(BUILD)/logs --known $(DV_KNOWN) \
 		--jobs $(DV_JOBS) --seconds $(DV_SECONDS)
 
 rsnr: $(BUILD)/l256/Vtb

@@ -12,13 +12,35 @@ from concurrent.futures import ThreadPoolExecutor
 PASS = re.compile(r"^PASS ")
 FAILURE = re.compile(r"^(FAIL|MISMATCH) |Assertion failed")
 RESULT = re.compile(r"^RESULT ")
+ENTRY = re.compile(r"^([^/@]+)(?:@([0-9]+))?$")
 
 
+# An entry is a label, or label@N for the runs at LANES = N only.
 def read_known(path):
+    known = set()
     if not path:
-        return set()
+        return known
     with open(path) as f:
-        return {word for line in f if not line.startswith("#") for word in line.split()}
+        for number, line in enumerate(f, 1):
+            if line.startswith("#"):
+                continue
+            for word in line.split():
+                match = ENTRY.match(word)
+                if not match:
+                    sys.exit(f"{path}:{number}: entry '{word}' not understood")
+                known.add((match[1], int(match[2]) if match[2] else None))
+    return known
+
+
+# entries for the label at every lane count or at this one
+def entries(label, lanes, known):
+    return [(name, count) for name, count in known
+            if name == label and count in (None, lanes)]
+
+
+def entry_text(entry):
+    name, lanes = entry
+    return name if lanes is None else f"{name}@{lanes}"
 
 
 def execute(command, log, seconds):
@@ -36,7 +58,7 @@ def execute(command, log, seconds):
 # A run passes only with exit status 0, a PASS line and no failure line. A
 # known failure is excused only when the test itself reports failing; a
 # time-out, crash, missing log or log without a verdict always fails.
-def judge(label, status, log, known, seconds):
+def judge(status, log, known, seconds):
     if status is None:
         return "FAIL", f"time-out after {seconds} s"
     if not os.path.exists(log):
@@ -48,7 +70,7 @@ def judge(label, status, log, known, seconds):
     if passed and not failure and status == 0:
         return "pass", next((l for l in lines if RESULT.search(l)), "")
     if failure:
-        return ("known" if label in known else "FAIL"), failure.strip()
+        return ("known" if known else "FAIL"), failure.strip()
     if status < 0:
         return "FAIL", f"crash, signal {-status}"
     if passed:
@@ -58,18 +80,23 @@ def judge(label, status, log, known, seconds):
     return "FAIL", "no verdict in the log"
 
 
+# The first field of a run line is its label, or label@N for a run at
+# LANES = N. The log is named after the label alone.
 def run(line, logs, known, seconds):
     fields = shlex.split(line)
-    if len(fields) < 2 or "/" in fields[0]:
-        return "FAIL", line.strip() or "(empty)", "run line not understood"
-    label, command = fields[0], fields[1:]
+    match = ENTRY.match(fields[0]) if fields else None
+    if len(fields) < 2 or not match:
+        return "FAIL", line.strip() or "(empty)", "run line not understood", []
+    name, command = fields[0], fields[1:]
+    label, lanes = match[1], int(match[2]) if match[2] else None
+    excused = entries(label, lanes, known)
     log = os.path.join(logs, label + ".log")
     try:
         status = execute(command, log, seconds)
     except OSError as error:
-        return "FAIL", label, f"crash, {error.strerror}"
-    verdict, detail = judge(label, status, log, known, seconds)
-    return verdict, label, detail
+        return "FAIL", name, f"crash, {error.strerror}", excused
+    verdict, detail = judge(status, log, bool(excused), seconds)
+    return verdict, name, detail, excused
 
 
 def main():
@@ -84,26 +111,33 @@ def main():
     os.makedirs(args.logs, exist_ok=True)
     known = read_known(args.known)
     lines = [l for l in sys.stdin.read().splitlines() if l.strip()]
-    labels = [l.split()[0] for l in lines]
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
         results = list(pool.map(lambda l: run(l, args.logs, known, args.seconds), lines))
 
     # a label given twice shares one log, so neither run can be judged
-    for index, (verdict, label, detail) in enumerate(results):
-        if labels.count(label) > 1:
-            results[index] = ("FAIL", label, "label given more than once")
+    labels = [name.split("@")[0] for _, name, _, _ in results]
+    for index, (verdict, name, detail, excused) in enumerate(results):
+        if labels.count(labels[index]) > 1:
+            results[index] = ("FAIL", name, "label given more than once", excused)
 
     summary = []
-    for verdict, label, detail in sorted(results, key=lambda r: r[1]):
-        summary.append(f"{verdict} {label}: {detail}" if detail else f"{verdict} {label}")
+    for verdict, name, detail, _ in sorted(results, key=lambda r: r[1]):
+        summary.append(f"{verdict} {name}: {detail}" if detail else f"{verdict} {name}")
     with open(os.path.join(args.logs, "summary"), "w") as f:
         f.writelines(line + "\n" for line in summary)
     if summary:
         print("\n".join(summary))
 
+    # A listed run that passes is reported with its entries, so that the list
+    # can be cut down. It does not fail the regression.
+    stale = sorted((name, excused) for verdict, name, _, excused in results
+                   if verdict == "pass" and excused)
+    for name, excused in stale:
+        print(f"known failure passes: {name} ({', '.join(sorted(map(entry_text, excused)))})")
+
     counts = {v: sum(1 for r in results if r[0] == v) for v in ("pass", "known", "FAIL")}
     title = args.title + ": " if args.title else ""
-    print(f"{title}known issues failing: {counts['known']}")
+    print(f"{title}known issues failing: {counts['known']}, passing: {len(stale)}")
     print(f"{counts['pass']} passed, {counts['FAIL']} failed")
     if not results:
         print("no runs")

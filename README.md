@@ -131,9 +131,10 @@ Every test label in `dv/known_failures.txt` is named below.
 - trg_interp misses the clock at LANES = 4 by 138 ps (`make synth
   SYN_UNITS=trg_interp SYN_LANES=4`), because the visibility of its 64
   look-ahead words is a chain of one gate per word.
-- Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn`,
-  `awgn_qpsk_pilot`, `awgn_16qam_pilot`, `awgn_64qam_pilot`,
-  `awgn16_qpsk_pilot`) and the RSNR target (0.515 dB at LANES = 256),
+- Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
+  `awgn_64qam_pilot` at LANES = 256, 16 and 4, `awgn_qpsk_pilot` and
+  `awgn_16qam_pilot` at LANES = 256, `awgn16_qpsk_pilot`) and the RSNR
+  target (0.515 dB at LANES = 256),
   because each estimate averages one pilot pair, as the double-precision
   model shows too (`make pilot-noise`).
 - Blind 64QAM misses the 0.3 dB AWGN penalty on four of eight seeds at
@@ -156,9 +157,6 @@ Every test label in `dv/known_failures.txt` is named below.
   `rotation_sweep_pb`, `rotation_sweep_blind`, the longer throughput steps
   and seven blind 64QAM perf seeds have not run at LANES = 256, because the
   model was built before they were added.
-- `dv/known_failures.txt` names labels without a lane count, because the
-  regression reads one list, so a label listed for one size is excused at
-  every size.
 - `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
   routed through the flow's `finish` step), because a layout takes one to
   two hours here and trg_interp (90,858 cells) and trg_comp (60,924 cells)
