@@ -39,9 +39,12 @@ Running
    * - ``make test``
      - The regression with fixed seeds on the LANES = 16 model, and on the
        LANES = 256 model with ``DV_LANES=256``. Tests listed in
-       ``dv/known_failures.txt`` run and report but do not fail it. A
-       time-out, a crash or a log without a verdict fails a test even when it
-       is listed.
+       ``dv/known_failures.txt`` run and report but do not fail it. An entry
+       ``label@N`` excuses the run at LANES = N only, and a bare label
+       excuses the run at every lane count. A listed run that passes is
+       reported on a ``known failure passes`` line and does not fail the
+       regression. A time-out, a crash or a log without a verdict fails a
+       test even when it is listed.
    * - ``make coverage``
      - Functional and code coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``
@@ -671,9 +674,13 @@ a marked block, but each step is given only the unit's own file and the
 wrappers of the units inside it. The units are built one at a time, inner
 units first, and the bench is then built on the top with the wrappers and
 libraries of all units. A unit used several times (trg_comp_group) is built
-once. Every build uses ``--x-initial unique``, and the runs start every
-register at a random value (``+verilator+rand+reset+2``), which reaches the
-registers inside the libraries as well.
+once. A library is kept while it is newer than its unit's file and than
+``$(BUILD)/gate/lib/options.txt``, which holds the Verilator version and the
+library options and is rewritten only when they change. The benches depend
+on ``$(BUILD)/gate/bench_options.txt`` in the same way. Every build uses
+``--x-initial unique``, and the runs start every register at a random value
+(``+verilator+rand+reset+2``), which reaches the registers inside the
+libraries as well.
 
 Reset from X
 ~~~~~~~~~~~~
