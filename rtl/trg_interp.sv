@@ -118,16 +118,23 @@ module trg_interp
   end
 
   // visible look-ahead
-  logic [LOOK:0] visible;
+  // Word d is visible while no word before it has a gap after it. The run is
+  // a parallel prefix AND, because a chain of one gate per word misses the
+  // clock at LANES = 4 (64 look-ahead words).
+  logic [LOOK-1:0] open_run;
+  logic [  LOOK:0] visible;
 
   always_comb begin
-    logic open_run;
-    open_run = 1'b1;
-    for (int d = 0; d <= LOOK; d++) begin
-      visible[d] = open_run;
-      if (d < LOOK) open_run = open_run & ~look[LOOK-d].cut_after;
+    for (int d = 0; d < LOOK; d++) open_run[d] = ~look[LOOK-d].cut_after;
+    for (int step = 1; step < LOOK; step *= 2) begin
+      // d counts down so that every step reads the flags of the step before
+      for (int d = LOOK - 1; d >= step; d--) begin
+        open_run[d] = open_run[d] & open_run[d-step];
+      end
     end
   end
+
+  assign visible = {open_run, 1'b1};
 
   // estimates on the grid of the word in process
   // Every grid point is a flat OR over all look-ahead slots. Written as an
