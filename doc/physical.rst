@@ -414,9 +414,12 @@ longer the worst paths. Synthesis took 8 min 30 s and the timing step
 Each grid point of the match is an OR over every look-ahead slot, written as
 a reduction so that it maps to a tree and not to a chain of one gate per
 slot. The visibility of the look-ahead words, which ends at the first word
-with a gap after it, is still a chain of one gate per word. At LANES = 256
-that chain is one word long, but at LANES = 4 (64 look-ahead words) it
-decides the worst path.
+with a gap after it, is a parallel prefix AND over the gap flags, with
+log2(LOOK) levels (six at LANES = 4, where LOOK is 64). At LANES = 256 the
+prefix has no level and the visibility of the one look-ahead word is its
+inverted gap flag, which is the same logic that the figures above were
+measured on. The unit has not been synthesized at LANES = 256 with the
+prefix.
 
 .. list-table::
    :header-rows: 1
@@ -431,18 +434,19 @@ decides the worst path.
      - Wall time
      - Measured by
    * - 4
-     - 90,858
-     - 22,714
-     - 16,132
-     - -138.0
-     - -5,954.6
-     - 0:04:26
+     - 93,335
+     - 23,334
+     - 16,409
+     - 556.5
+     - 0.0
+     - 0:05:09
      - ``make synth SYN_UNITS=trg_interp SYN_LANES=4``
 
-The worst path at LANES = 4 runs from a look-ahead register (``look``)
-through the visibility chain and the grid match to ``span_diff_q``, so the
-unit does not meet the clock at the lane count that ``make pnr`` uses
-(known issue). The run peaked at 654 MB with ``SYN_CORES=2``.
+The unit meets the clock at LANES = 4, the lane count that ``make pnr``
+uses. Its worst path runs from the symbol delay of the first group
+(``u_sym_delay``) into the cosine product of that group (``prod_cos``).
+Synthesis took 4 min 39 s and the timing step 30 s, and the run peaked at
+645 MB with ``SYN_CORES=2``.
 
 trg_comp
 ~~~~~~~~

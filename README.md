@@ -106,6 +106,7 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps; of trg_bps, the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
@@ -128,9 +129,6 @@ Every test label in `dv/known_failures.txt` is named below.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
   because the unit (about 12.6 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
-- trg_interp misses the clock at LANES = 4 by 138 ps (`make synth
-  SYN_UNITS=trg_interp SYN_LANES=4`), because the visibility of its 64
-  look-ahead words is a chain of one gate per word.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn`,
   `awgn_qpsk_pilot`, `awgn_16qam_pilot`, `awgn_64qam_pilot`,
   `awgn16_qpsk_pilot`) and the RSNR target (0.515 dB at LANES = 256),
@@ -161,7 +159,7 @@ Every test label in `dv/known_failures.txt` is named below.
   every size.
 - `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
   routed through the flow's `finish` step), because a layout takes one to
-  two hours here and trg_interp (90,858 cells) and trg_comp (60,924 cells)
+  two hours here and trg_interp (93,335 cells) and trg_comp (60,924 cells)
   exceed the routable size even at LANES = 4.
 - `make pnr UNIT=trg_ingress` stops in clock tree synthesis with hold
   repair at the flow's buffer limit (875 input registers up to 275 ps short),
