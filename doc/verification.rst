@@ -201,7 +201,10 @@ logic, each fault taken from the fixed operator list of
 ``scripts/mutants.py``. Rows M31 to M46 were chosen by hand in trg_slip and
 trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
 exclusion, joint and per-polarization sums, carries across words, slip
-location, the confirmation rule and the floor). Each row gives the old and
+location, the confirmation rule and the floor). M09 sits on the prefix AND
+of the trg_interp look-ahead visibility and was placed by hand, because the
+line it was drawn on no longer exists. Its fault is the one that the
+operator list gives for its line. Each row gives the old and
 new text of one line and the test that must catch it, written
 ``test:seed`` with an optional lane count (16 unless given) and plusargs
 (``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
@@ -247,9 +250,6 @@ waived, and the run fails when more are.
 
    * - Row
      - Settled without a kill
-   * - M09
-     - Waived as equivalent. The run flag computed in the last loop
-       iteration is never read.
    * - M11
      - Waived as equivalent. The signal has no load and only marks fields
        as read for lint.
@@ -280,10 +280,14 @@ at the end of the step, and its last lines are printed under the verdict.
 The test log of a row that crashes or times out is kept there as well.
 
 ``make mutants`` with ``MUTANT_JOBS=4 DV_BUILD_JOBS=2``, started from an
-empty build folder and compiler cache on the current RTL, gave the figures
-below on 8 cores shared with other jobs (load average about 20). The 40
-rows with a test were killed, M15 was proved equivalent, and M09 and M11
-were waived. The 2-core figure is the CPU time divided by two. No single job
+empty build folder and compiler cache, gave the figures below on 8 cores
+shared with other jobs (load average about 20). That run was made on the
+RTL before the trg_interp visibility became a prefix AND, while M09 was a
+waived row without a test. It killed the 40 rows with a test, proved M15
+equivalent and waived M09 and M11. M09 in its present form is killed by
+the assertion ``a_grid_run`` of the trg_interp checker in
+``make mutants MUTANT_ROWS=M03,M04,M09,M16,M18,M28``, which kills the
+other five trg_interp rows as well. The 2-core figure is the CPU time divided by two. No single job
 sets a longer floor, because the longest eqy partition took 442 s.
 
 .. list-table:: Cost of ``make mutants``
