@@ -20,6 +20,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants_units.txt")
 # wall-clock limit of one test run, far above the cycle watchdog of every test
 SECONDS = 900
+# wall-clock limit of one eqy proof, so that a stalled engine fails the row
+PROOF_SECONDS = 3600
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\tnote"
 
 # fixed operator list, tried in order; the first that applies to a line is used
@@ -291,7 +293,8 @@ def eqy_line(row, base, work):
         config = f.read().replace("GOLD", base).replace("GATE", work)
     with open(work + ".eqy", "w") as f:
         f.write(config)
-    return f"\t-cd {os.path.dirname(work)} && eqy -f -d {work}.eqy.d {work}.eqy > {work}.out 2>&1\n"
+    return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} eqy -f -d {work}.eqy.d "
+            f"{work}.eqy > {work}.out 2>&1; echo \"eqy exit status $$?\" >> {work}.out; }}\n")
 
 
 def verdict(out):
@@ -565,6 +568,8 @@ def run_rows(rows, build, cache, jobs):
         done = [l for l in tail(out, 10**6) if " DONE " in l]
         proved = bool(done) and "DONE (PASS" in done[-1]
         verdicts[row["id"]] = "proved equivalent" if proved else "not proved equivalent"
+        if any(line in ("eqy exit status 124", "eqy exit status 137") for line in tail(out, 3)):
+            verdicts[row["id"]] += f" (time-out after {PROOF_SECONDS} s)"
         if not proved:
             details[row["id"]] = (out, tail(out))
     for row in own + [row for _, members in shared.values() for row in members]:
