@@ -11,8 +11,6 @@ prep -top trg_fo_loop_env
 [match *]
 gold-nomatch records
 gate-nomatch records
-gold-nomatch seen
-gate-nomatch seen
 gold-nomatch started
 gate-nomatch started
 gold-nomatch reset_n

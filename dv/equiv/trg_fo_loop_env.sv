@@ -20,7 +20,6 @@ module trg_fo_loop_env
   logic                    started = 1'b0;
   logic                    reset_n;
   logic        [SEQ_W-1:0] records;
-  logic        [SEQ_W-1:0] seen;
   logic                    lag_ok;
   logic                    loop_valid;
   logic        [SEQ_W-1:0] loop_seq;
@@ -31,18 +30,14 @@ module trg_fo_loop_env
 
   // The lock machine decides on word n after the loop has taken it and less
   // than K_LOCK words later. Any lag of 0 to K_LOCK words between reinit_seq
-  // and the next word of the loop is allowed here, which covers that.
-  assign lag_ok  = reinit_lag <= seen;
+  // and the next word of the loop is allowed here, from the first clock on,
+  // which covers that and also requests that name words before the reset.
+  assign lag_ok  = reinit_lag <= SEQ_W'(K_LOCK);
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    if (!reset_n) begin
-      records <= '0;
-      seen <= '0;
-    end else if (slope_valid) begin
-      records <= records + 1'b1;
-      if (seen != SEQ_W'(K_LOCK)) seen <= seen + 1'b1;
-    end
+    if (!reset_n) records <= '0;
+    else if (slope_valid) records <= records + 1'b1;
   end
 
   trg_fo_loop #(
