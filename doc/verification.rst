@@ -262,11 +262,11 @@ waived, and the run fails when more are.
        LANES = 16, with trg_fo_loop inside the harness
        ``dv/equiv/trg_fo_loop_env.sv``. The harness numbers the slope words
        in order and lets a reinitialization name any word from the next one
-       that the loop has not taken back to K_LOCK words before it. That
+       that the loop has not taken back to K_LOCK words before it, from
+       reset on, so a request may also name a word before the reset. That
        covers every request of the lock machine, which sits after the loop
        and less than K_LOCK words behind it, and the fault changes only
-       requests outside that range. The same configuration also passes at
-       LANES = 256, run outside ``make mutants``.
+       requests outside that range.
 
 The eqy proofs start first. The proof of M15 is split by eqy into about 200
 partitions, which take their turns from the same job server as the model
