@@ -28,6 +28,17 @@ that every accepted word leaves once and in order, that flags are low without
 ``out_valid``, and that a test ends within its cycle budget. Every APB read is
 compared with the model's register file.
 
+The reset edges and the output paths of the register port are checked as the
+interface chapter gives them. The word due at the output at the first edge at
+which ``rst_n`` is sampled low must appear and match the model, and no word
+may appear at the later edges of the reset. At every edge ``pready`` must equal
+``presetn`` at the edge before, so an access phase that ends at the first edge
+at which ``presetn`` is sampled low completes there. ``pslverr`` must be low
+except at an edge that completes a transfer. ``prdata`` must be 0 unless a read
+is selected, and must show the addressed register from the setup phase on.
+The APB driver abandons a transfer caught by ``presetn`` unless a test asks it
+to hold the transfer through the reset.
+
 Running
 -------
 
@@ -429,6 +440,28 @@ Test plan
      - Reacquisition at +200 MHz and S = 128 after a long noise-only stretch.
    * - ``power_reset``
      - The power registers right after a datapath reset.
+   * - ``reset_edges``
+     - Twelve datapath resets of one to three clocks under traffic with 20 %
+       random gaps, alternately at an edge where a word is due at the output
+       and at one where none is, each followed by an APB access set up in the
+       first cycle after the reset. Both kinds must be seen six times.
+   * - ``apb_presetn``
+     - Transfers against ``presetn`` of one to three clocks under traffic.
+       An access phase that ends at the first low edge completes there, so a
+       write of SEED_X is lost, a read of ID returns the identifier and a
+       write of ID sets ``pslverr``. Further transfers have their setup edge
+       at the first low edge or one or two edges after it. Those whose access
+       phase meets the reset wait and complete at the second high edge, and
+       the others complete without wait states. Their writes of SEED_X land,
+       a read outside the map returns 0 with ``pslverr``, and a COMMIT held
+       through the reset is set and then taken. The test derives the
+       completion edge from the reset edges and measures it at the driver.
+   * - ``seq_wrap``
+     - 65,536 words and four superframes after the datapath reset in blind
+       mode with a 20 MHz offset and 3 % gaps, so the 16-bit sequence number
+       wraps under traffic. The 128 words around the wrap must be locked.
+       It runs at LANES = 16 and 4 only. ``freq16_restart`` also passes the
+       wrap twice, in pilot-only mode at LANES = 16.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter

@@ -8,6 +8,7 @@ module tb_top;
   import trg_tests_figures_pkg::*;
   import trg_tests_lock_pkg::*;
   import trg_tests_commit_pkg::*;
+  import trg_tests_reset_pkg::*;
 
   parameter int LANES = 256;
 
@@ -65,6 +66,7 @@ module tb_top;
     trg_figure_test perf_test;
     trg_lock_test lock_test;
     trg_commit_test commit_test;
+    trg_reset_test reset_test;
     string   name;
     int      seed;
     bus.rst_n    = 1'b0;
@@ -88,6 +90,9 @@ module tb_top;
     end else if (trg_commit_test::handles(name)) begin
       commit_test = new(bus, LANES, LATENCY, name, seed);
       test = commit_test;
+    end else if (trg_reset_test::handles(name)) begin
+      reset_test = new(bus, LANES, LATENCY, name, seed);
+      test = reset_test;
     end else if (trg_lock_test::handles(name)) begin
       lock_test = new(bus, LANES, LATENCY, name, seed);
       test = lock_test;

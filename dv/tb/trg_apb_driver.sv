@@ -5,6 +5,7 @@ package trg_apb_pkg;
   class trg_apb_driver;
     virtual trg_tb_if vif;
     chandle rng;
+    bit     wait_through_reset;
 
     function new(virtual trg_tb_if vif, chandle rng);
       this.vif = vif;
@@ -37,15 +38,15 @@ package trg_apb_pkg;
       done = 1'b0;
       forever begin
         @(negedge vif.clk);
-        // a transfer caught by the register file reset is abandoned
-        if (vif.presetn !== 1'b1) begin
-          @(posedge vif.clk);
-          break;
-        end
         if (vif.pready === 1'b1) begin
           rdata = vif.prdata;
           error = vif.pslverr;
           done  = 1'b1;
+          @(posedge vif.clk);
+          break;
+        end
+        // a transfer caught by the register file reset is abandoned unless asked to wait
+        if (vif.presetn !== 1'b1 && !wait_through_reset) begin
           @(posedge vif.clk);
           break;
         end

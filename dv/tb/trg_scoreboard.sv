@@ -148,17 +148,16 @@ package trg_scoreboard_pkg;
       bit   apb_done;
       bit   apb_write;
 
-      // output valid is input valid delayed by the latency, outside reset
+      // output valid is input valid delayed by the latency, and the word due
+      // at the first edge of a datapath reset still leaves
       if ($isunknown(s.out_valid)) fail("out_valid unknown");
       if (!s.rst_n && !last_rst_n) begin
         if (s.out_valid) fail("out_valid high during datapath reset");
-      end else if (!s.rst_n) begin
-        // the first edge of a reset may still show the oldest word or drop it
-        if (s.out_valid && !oldest.valid) fail("out_valid high at the reset without a word");
-        if (!s.out_valid) oldest.valid = 1'b0;
       end else if (s.out_valid != oldest.valid) begin
-        fail($sformatf("out_valid %0d, expected %0d from the input %0d cycles earlier", s.out_valid,
-                       oldest.valid, latency));
+        string where = "";
+        if (!s.rst_n) where = " at the first edge of rst_n";
+        fail($sformatf("out_valid %0d%s, expected %0d from input word %0d, %0d cycles earlier",
+                       s.out_valid, where, oldest.valid, oldest.index, latency));
       end
       if (!s.out_valid) begin
         if (s.out_sof !== 1'b0 || s.out_lock !== 1'b0 || s.out_slip !== 2'b00 ||
@@ -169,12 +168,26 @@ package trg_scoreboard_pkg;
         words_out++;
       end
 
-      // register port
-      apb_done = s.psel && s.penable && s.presetn && s.pready === 1'b1;
+      // register port; pready is presetn of the edge before, so an access
+      // ending at the first edge of presetn still completes
+      apb_done = s.psel && s.penable && s.pready === 1'b1;
       apb_write = apb_done && s.pwrite;
-      if (!s.presetn && !last_presetn && s.pready !== 1'b0) fail("pready high during register reset");
-      if (s.psel && s.penable && s.presetn && last_presetn && s.pready !== 1'b1)
-        fail($sformatf("wait state on an access to %h", s.paddr));
+      if (cycle > 0 && s.pready !== last_presetn) begin
+        string access = "";
+        if (s.psel && s.penable) access = $sformatf(" in an access to %h", s.paddr);
+        fail($sformatf("pready %b%s, expected %b from presetn at the edge before", s.pready, access,
+                       last_presetn));
+      end
+      if (cycle > 0 && !apb_done && s.pslverr !== 1'b0)
+        fail($sformatf("pslverr %b outside a completing transfer", s.pslverr));
+      if (cycle > 0 && !(s.psel && !s.pwrite) && s.prdata !== 32'h0)
+        fail($sformatf("prdata %h without a read selected", s.prdata));
+      if (s.psel && !s.pwrite && !apb_done) begin
+        bit [31:0] shown = trg_model_read(model, int'(s.paddr));
+        if (s.prdata !== shown)
+          fail($sformatf("prdata %h before the read of %h completes, expected %h", s.prdata, s.paddr,
+                         shown));
+      end
       if (apb_done) begin
         bit error = !in_map(s.paddr) || (s.pwrite && read_only(s.paddr));
         if (s.pslverr !== error)
