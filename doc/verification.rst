@@ -460,8 +460,9 @@ Test plan
      - 65,536 words and four superframes after the datapath reset in blind
        mode with a 20 MHz offset and 3 % gaps, so the 16-bit sequence number
        wraps under traffic. The 128 words around the wrap must be locked.
-       It runs at LANES = 16 and 4 only. ``freq16_restart`` also passes the
-       wrap twice, in pilot-only mode at LANES = 16.
+       It runs at LANES = 16 and 4 only, because that many words take too
+       long on the LANES = 256 model. ``freq16_restart`` also passes the wrap
+       twice, in pilot-only mode at LANES = 16.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter

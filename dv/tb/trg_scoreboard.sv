@@ -185,8 +185,8 @@ package trg_scoreboard_pkg;
       if (s.psel && !s.pwrite && !apb_done) begin
         bit [31:0] shown = trg_model_read(model, int'(s.paddr));
         if (s.prdata !== shown)
-          fail($sformatf("prdata %h before the read of %h completes, expected %h", s.prdata, s.paddr,
-                         shown));
+          fail($sformatf("prdata %h before the read of %h completes, expected %h", s.prdata,
+                         s.paddr, shown));
       end
       if (apb_done) begin
         bit error = !in_map(s.paddr) || (s.pwrite && read_only(s.paddr));

@@ -49,7 +49,8 @@ package trg_tests_reset_pkg;
           foreach (accepted_history[i]) accepted_history[i] = 1'b0;
           words_since_reset = 0;
         end else if (vif.out_valid === 1'b1) begin
-          if (words_since_reset >= SEQ_WRAP - WRAP_WINDOW && words_since_reset < SEQ_WRAP + WRAP_WINDOW) begin
+          if (words_since_reset >= SEQ_WRAP - WRAP_WINDOW &&
+              words_since_reset < SEQ_WRAP + WRAP_WINDOW) begin
             wrap_words++;
             if (vif.out_lock === 1'b1) wrap_lock_words++;
           end
@@ -97,8 +98,8 @@ package trg_tests_reset_pkg;
         reading = 1'b1;
       end
       run_words(2 * sf_words);
-      notes.push_back($sformatf("%0d first reset edges with a word due, %0d without", edges_with_word,
-                                edges_without_word));
+      notes.push_back($sformatf("%0d first reset edges with a word due, %0d without",
+                                edges_with_word, edges_without_word));
       if (edges_with_word < 6 || edges_without_word < 6)
         fail($sformatf("%0d reset edges with a word due and %0d without, expected 6 of each",
                        edges_with_word, edges_without_word));
@@ -114,6 +115,7 @@ package trg_tests_reset_pkg;
       int     expected = 2;
       longint base;
       bit     done;
+      string  what;
       while (expected - 1 >= first_low && expected - 1 < first_low + length) expected++;
 
       quiet_register_port();
@@ -138,19 +140,20 @@ package trg_tests_reset_pkg;
       apb_busy = 1'b0;
       tables_written();
 
-      if (!done)
-        fail($sformatf("%s of %h with presetn at edges %0d to %0d did not complete",
-                       write ? "write" : "read", addr, first_low, first_low + length - 1));
+      if (write) what = $sformatf("write of %h", addr);
+      else what = $sformatf("read of %h", addr);
+      what = {what, $sformatf(" with presetn at edges %0d to %0d", first_low,
+                              first_low + length - 1)};
+      if (!done) fail($sformatf("%s did not complete", what));
       else if (finish_edge != expected)
-        fail($sformatf("%s of %h with presetn at edges %0d to %0d completed at edge %0d, expected %0d",
-                       write ? "write" : "read", addr, first_low, first_low + length - 1, finish_edge,
-                       expected));
+        fail($sformatf("%s completed at edge %0d, expected %0d", what, finish_edge, expected));
     endtask
 
     task expect_register(bit [11:0] addr, bit [31:0] expected, string what);
       bit [31:0] value;
       reg_read(addr, value);
-      if (value != expected) fail($sformatf("%s: %h reads %h, expected %h", what, addr, value, expected));
+      if (value != expected)
+        fail($sformatf("%s: %h reads %h, expected %h", what, addr, value, expected));
     endtask
 
     // Transfers meeting presetn under traffic. An access phase that ends at
@@ -175,19 +178,23 @@ package trg_tests_reset_pkg;
         expect_register(REG_SEED_X, SEED_X_DEFAULT, "write at the first edge of presetn");
         presetn_transfer(1'b0, REG_ID, 0, 2, length, rdata, error, finish_edge);
         if (rdata !== ID_VALUE || error !== 1'b0)
-          fail($sformatf("read of ID at the first edge of presetn gave %h, error %b", rdata, error));
+          fail($sformatf("read of ID at the first edge of presetn gave %h, error %b", rdata,
+                         error));
         presetn_transfer(1'b1, REG_ID, value, 2, length, rdata, error, finish_edge);
-        if (error !== 1'b1) fail("write of ID at the first edge of presetn completed without pslverr");
+        if (error !== 1'b1)
+          fail("write of ID at the first edge of presetn completed without pslverr");
         run_words(2);
 
         // reset from the setup edge or up to two edges before it
         for (int first_low = 1; first_low >= -1; first_low--) begin
           value = trg_rng_u32(setup);
           presetn_transfer(1'b1, REG_SEED_X, value, first_low, length, rdata, error, finish_edge);
-          expect_register(REG_SEED_X, value, $sformatf("write held through presetn at edge %0d", first_low));
+          expect_register(REG_SEED_X, value,
+                          $sformatf("write held through presetn from edge %0d", first_low));
           presetn_transfer(1'b0, UNMAPPED, 0, first_low, length, rdata, error, finish_edge);
           if (rdata !== 32'h0 || error !== 1'b1)
-            fail($sformatf("read of %h held through presetn gave %h, error %b", UNMAPPED, rdata, error));
+            fail($sformatf("read of %h held through presetn gave %h, error %b", UNMAPPED, rdata,
+                           error));
           presetn_transfer(1'b0, REG_ID, 0, first_low, length, rdata, error, finish_edge);
           if (rdata !== ID_VALUE || error !== 1'b0)
             fail($sformatf("read of ID held through presetn gave %h, error %b", rdata, error));
@@ -221,7 +228,7 @@ package trg_tests_reset_pkg;
       stream.gap_percent = 3;
       run_words(total);
       drain();
-      notes.push_back($sformatf("%0d words after the reset, %0d of %0d words around the wrap locked",
+      notes.push_back($sformatf("%0d words after the reset, %0d of %0d around the wrap locked",
                                 words_since_reset, wrap_lock_words, wrap_words));
       if (wrap_words != 2 * WRAP_WINDOW || wrap_lock_words != wrap_words)
         fail($sformatf("%0d of %0d words around the wrap locked, expected all %0d", wrap_lock_words,

@@ -153,9 +153,9 @@ Every test label in `dv/known_failures.txt` is named below.
   not quantization, because the double-precision model floors its output
   where the block rounds to 8 bits.
 - `bps_commit_stream`, `slip_blind_idle`, `slip_pb_idle`,
-  `rotation_sweep_pb`, `rotation_sweep_blind`, the longer throughput steps
-  and seven blind 64QAM perf seeds have not run at LANES = 256, because the
-  model was built before they were added.
+  `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
+  the longer throughput steps and seven blind 64QAM perf seeds have not run
+  at LANES = 256, because the model was built before they were added.
 - `dv/known_failures.txt` names labels without a lane count, because the
   regression reads one list, so a label listed for one size is excused at
   every size.
