@@ -152,9 +152,11 @@ Every test label in `dv/known_failures.txt` is named below.
   not quantization, because the double-precision model floors its output
   where the block rounds to 8 bits.
 - `bps_commit_stream`, `slip_blind_idle`, `slip_pb_idle`,
-  `rotation_sweep_pb`, `rotation_sweep_blind`, the longer throughput steps
-  and seven blind 64QAM perf seeds have not run at LANES = 256, because the
-  model was built before they were added.
+  `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
+  the longer throughput steps and seven blind 64QAM perf seeds have not run
+  at LANES = 256, because the model was built before they were added, and
+  `seq_wrap` is left out at LANES = 256 because 65,536 words take too long
+  on that model.
 - `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
   routed through the flow's `finish` step), because a layout takes one to
   two hours here and trg_interp (93,335 cells) and trg_comp (60,924 cells)
