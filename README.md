@@ -167,6 +167,13 @@ Every test label in `dv/known_failures.txt` is named below.
   to the insertion delay of the tree.
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
+- The APB read path (`paddr`, `psel` and `pwrite` to `prdata`, and
+  `penable` to `pslverr`) is combinational and has been timed only between
+  the registers of the unit wrapper, so its share of the port delay budget
+  is not measured.
+- No `make synth` or `make pnr` figure includes the reset network, because
+  both resets are false paths, so the system must drive them from flops
+  clocked by `clk`.
 - `.ci/run` has not been timed on a 2-core machine, because none is
   available here (about 54 minutes expected from its CPU time).
 - Release 1.0 is not tagged, because `make pnr` has not passed for five of
