@@ -150,13 +150,57 @@ def pnr_table(work_dir, unit):
             else:
                 values.append("%.1f" % float(value))
         print("%-8s %-9s %-9s %-12s %s" % (stage, *values))
+    misses = []
     drc = metrics.get("detailedroute__route__drc_errors")
     if drc is not None:
         print("router DRC violations %d" % int(drc))
+        if int(drc) != 0:
+            misses.append("router DRC violations")
+    elif reached == "finish":
+        missing = True
+    if reached == "finish":
+        try:
+            corners, nets, unrouted = final_checks(os.path.join(work_dir, "final.txt"))
+        except (OSError, ValueError) as error:
+            print("pnr %s: no final checks: %s" % (unit, error))
+            missing = True
+        else:
+            print("nets %d unrouted %d" % (nets, unrouted))
+            print_columns([("corner", "setup_ws_ps", "setup_tns_ps", "hold_ws_ps", "hold_tns_ps")]
+                          + [[corner] + ["%.1f" % value for value in values]
+                             for corner, values in corners])
+            if unrouted != 0:
+                misses.append("unrouted nets")
+            for corner, values in corners:
+                if values[0] < 0:
+                    misses.append("setup at " + corner)
+                if values[2] < 0:
+                    misses.append("hold at " + corner)
     print("reached %s" % reached)
     if missing:
         print("pnr %s: a metric is missing" % unit)
-    return 0 if reached == "finish" and not missing else 1
+    if misses:
+        print("pnr %s: missed: %s" % (unit, ", ".join(misses)))
+    return 0 if reached == "finish" and not missing and not misses else 1
+
+
+def final_checks(path):
+    """Slack of each corner and the unrouted net count from final.txt."""
+    corners = []
+    routing = None
+    with open(path) as report:
+        for line in report:
+            fields = line.split()
+            if (len(fields) == 10 and fields[0] == "corner"
+                    and fields[2::2] == ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]):
+                corners.append((fields[1], [number(value) for value in fields[3::2]]))
+            elif len(fields) == 4 and fields[0] == "nets" and fields[2] == "unrouted":
+                routing = (int(fields[1]), int(fields[3]))
+            else:
+                raise ValueError("final.txt: unparsed line: " + line.strip())
+    if not corners or routing is None or routing[0] == 0:
+        raise ValueError("final.txt: no corner or no net count")
+    return corners, routing[0], routing[1]
 
 
 def glue_table(work_dir, lanes):

@@ -28,7 +28,7 @@ unit_lanes = $(if $(filter trg_csr,$(1)),,$(if $(filter $(2),$(1)),$(3),$(4)))
 syn_lanes = $(call unit_lanes,$(1),trg_bps,$(SYN_BPS_LANES),$(SYN_LANES))
 pnr_lanes = $(call unit_lanes,$(1),$(PNR_SMALL_UNITS),$(PNR_SMALL_LANES),$(PNR_LANES))
 
-.PHONY: synth synth-bps-glue pnr
+.PHONY: synth synth-bps-glue pnr pnr-final
 
 synth:
 	@mkdir -p $(SYN_DIR)
@@ -84,5 +84,17 @@ pnr:
 	@echo "pnr $(UNIT) LANES=$(call pnr_lanes,$(UNIT))"
 	-@$(call ORFS,pnr,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call pnr_lanes,$(UNIT)) \
 		TRG_IO_REFERENCE=1 WORK_HOME=$(PNR_DIR)/$(UNIT) > $(PNR_DIR)/$(UNIT)/flow.log 2>&1
+	-@test ! -e $(PNR_DIR)/$(UNIT)/results/*/*/*/6_final.odb || $(MAKE) --no-print-directory pnr-final
 	@python3 syn/summary.py pnr $(PNR_DIR)/$(UNIT) $(UNIT) > $(PNR_DIR)/$(UNIT)/summary.txt; \
 		status=$$?; cat $(PNR_DIR)/$(UNIT)/summary.txt; exit $$status
+
+# slack of each corner and unrouted nets of the routed design of UNIT, read
+# into the summary of make pnr
+pnr-final:
+	@test -n "$(UNIT)" || (echo "pnr-final needs UNIT"; exit 1)
+	@rm -f $(PNR_DIR)/$(UNIT)/final.txt
+	@$(call ORFS,final,$(PNR_DIR)/$(UNIT)) TRG_TOP=$(UNIT)_flat TRG_LANES=$(call pnr_lanes,$(UNIT)) \
+		WORK_HOME=$(PNR_DIR)/$(UNIT) TRG_REPORT_DIR=$(PNR_DIR)/$(UNIT) RUN_SCRIPT=$(abspath syn/final.tcl) \
+		RUN_LOG_NAME_STEM=final run > $(PNR_DIR)/$(UNIT)/final.log 2>&1 \
+		|| (tail -n 20 $(PNR_DIR)/$(UNIT)/final.log; exit 1)
+	@cat $(PNR_DIR)/$(UNIT)/final.txt
