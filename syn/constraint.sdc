@@ -14,12 +14,14 @@ foreach port [all_inputs -no_clocks] {
 }
 
 # In the layout flow the port delays are referenced to the clock pin of an
-# input register, so that after clock tree synthesis the outside registers
-# see the same insertion delay as the unit's own. With an ideal clock the
+# output register, so that after clock tree synthesis the outside registers
+# see the same insertion delay as the unit's own. An output register is
+# taken because it drives a port and so is never removed as dead logic,
+# which would leave the reference dangling. With an ideal clock the
 # reference adds nothing, so synthesis keeps plain port delays.
 set reference {}
 if { [info exists ::env(TRG_IO_REFERENCE)] && $::env(TRG_IO_REFERENCE) != "" } {
-  set pins [get_pins -quiet {in_q*/CLK}]
+  set pins [get_pins -quiet {out_bits*/CLK}]
   if { [llength $pins] == 0 } {
     set pins [all_registers -clock_pins]
   }
