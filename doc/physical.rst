@@ -845,132 +845,175 @@ Layout
 (``trg_csr`` without a lane count). The three lane datapaths ``trg_bps``,
 ``trg_interp`` and ``trg_comp`` are placed at LANES = 4
 (``PNR_SMALL_UNITS``, ``PNR_SMALL_LANES``), because at LANES = 16 each maps
-to roughly 100,000 to 200,000 cells, beyond what the layout machine routes. It prints the
-stage reached, and the cell count, area and worst setup and hold slack after
-placement, clock tree synthesis, routing and the final report. It fails
-unless the final stage is reached with every figure present. Units are
-placed one at a time because the flow routes about 30,000 ASAP7 cells an
-hour and a unit past about 60,000 cells does not fit the layout machine.
+to roughly 100,000 to 200,000 cells, beyond what the layout machine routes.
+Units are placed one at a time because the flow routes about 30,000 ASAP7
+cells an hour and a unit past about 60,000 cells does not fit the layout
+machine.
 
-The cell counts below include the wrapper registers and the buffers and
-clock tree inserted by the flow. ``make pnr UNIT=trg_csr``, with the flow's
-default scripts, reaches the final stage with no router DRC violation.
+The layout reads the same constraint file as synthesis, with the port
+delays referenced to the clock pin of a wrapper output register
+(``-reference_pin``, selected by ``TRG_IO_REFERENCE``, which ``make pnr``
+sets). After clock tree synthesis the outside registers are then assumed to
+see the insertion delay of the unit's own tree, not an ideal clock. With
+ports referenced to the ideal clock the 875 input registers of trg_ingress,
+which see 210 to 350 ps of insertion delay, missed hold at the BC corner by
+up to 275 ps, more than the hold repair could buffer. An output register is
+used because it drives a port. An input register of an unused field is
+removed as dead logic in the floorplan, and OpenSTA then crashes on the
+reference pin left behind. With an ideal clock the reference adds nothing,
+so the layout stages before clock tree synthesis are timed as before, and
+``make synth``, which does not set ``TRG_IO_REFERENCE``, gives the same
+figures.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 16 23 23
+After the flow, ``make pnr`` times the routed design at each corner with the
+extracted parasitics and counts the signal nets without a wire
+(``syn/final.tcl``). ``make pnr-final UNIT=<unit>`` repeats this step on an
+existing work area. The target prints the cells, area and worst slack after
+placement, clock tree synthesis, routing and the final report, the router
+DRC count, the slack of each corner and the unrouted nets. It fails unless
+the final stage is reached with every figure present, no router DRC
+violation, no unrouted net and no negative setup or hold slack at WC or BC.
 
-   * - After
-     - Cells
-     - Area (um2)
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Placement
-     - 8,728
-     - 1,255
-     - 357.8
-     - 36.7
-   * - Clock tree
-     - 9,731
-     - 1,373
-     - 346.9
-     - 0.5
-   * - Routing
-     - 9,731
-     - 1,373
-     - 301.8
-     - 6.7
-   * - Final report
-     - 9,731
-     - 1,373
-     - 350.5
-     - 20.8
-
-``make pnr UNIT=trg_pilot_est`` at LANES = 16 gave the placement and clock
-tree figures below. The routing and final figures come from the flow's own
-``finish`` target, called in the same work area with the same configuration
-(two cores) after ``make pnr`` stopped in detailed routing, so they are not
-from one complete ``make pnr`` run. The router peaked at about 6 GB and ended
-with no DRC violation.
+The results below count every cell of the layout, including the wrapper
+registers and the buffers and clock tree inserted by the flow. Setup slack
+is taken at WC and hold slack at BC and WC, on the final design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 23 23
+   :widths: 12 6 8 8 8 8 6 8 8 11 17
 
-   * - After
+   * - Unit
+     - Lanes
      - Cells
-     - Area (um2)
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Placement
-     - 20,764
-     - 2,940
-     - 226.3
-     - 36.7
-   * - Clock tree
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Router DRC
+     - Wall time
+     - Peak memory
+     - Port delays
+     - Measured by
+   * - trg_csr
+     - ``-``
+     - 9,000
+     - 349.0
+     - 27.4
+     - 57.6
+     - 0
+     - 0:52:38
+     - 4,511 MB
+     - input register
+     - ``make pnr UNIT=trg_csr SYN_CORES=6``
+   * - trg_pilot_est
+     - 16
      - 22,171
-     - 3,114
-     - 208.4
-     - 0.1
-   * - Routing
-     - 22,171
-     - 3,114
-     - 135.1
-     - 23.3
-   * - Final report
-     - 22,171
-     - 3,114
      - 195.8
      - 26.4
-
-``make pnr UNIT=trg_fo_track`` at LANES = 16 reached the final stage in one
-run with no router DRC violation, in 1 h 46 min with a peak of 6.8 GB on six
-cores of a loaded machine. The worst setup path is at the WC corner, from the
-loop's reinitialization request to its integrator, and the worst hold path at the BC corner,
-in the estimate delay line of the NCO.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 16 23 23
-
-   * - After
-     - Cells
-     - Area (um2)
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Placement
-     - 17,013
-     - 2,510
-     - 573.4
-     - 36.7
-   * - Clock tree
+     - not read
+     - 0
+     - not one run
+     - about 6,000 MB
+     - ideal clock
+     - ``make pnr UNIT=trg_pilot_est``, then the flow's ``finish``
+   * - trg_fo_track
+     - 16
      - 17,927
-     - 2,660
-     - 565.7
-     - 0.3
-   * - Routing
-     - 17,927
-     - 2,660
-     - 517.8
-     - 26.5
-   * - Final report
-     - 17,927
-     - 2,660
      - 555.3
      - 25.2
+     - 42.5
+     - 0
+     - 1:45:45
+     - 6,656 MB
+     - ideal clock
+     - ``make pnr UNIT=trg_fo_track SYN_CORES=6``
+   * - trg_ingress
+     - 16
+     - 30,091 after clock tree
+     - 146.4 after clock tree
+     - 9.7 after clock tree (both corners)
+     - not reached
+     - not reached
+     - not ended
+     - not ended
+     - output register
+     - ``make pnr UNIT=trg_ingress SYN_CORES=6``
+   * - trg_slip
+     - 16
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=trg_slip``
+   * - trg_interp
+     - 4
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=trg_interp``
+   * - trg_comp
+     - 4
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=trg_comp``
+   * - trg_bps
+     - 4
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=trg_bps``
 
-``make pnr UNIT=trg_ingress SYN_CORES=6`` at LANES = 16 stops in clock tree
-synthesis, after 9 min 25 s at a peak of 0.8 GB. Placement gives 28,992
-cells (5,776 um2) with +156.6 ps setup and +36.7 ps hold slack. Once the
-clock is propagated, all 875 input registers of the wrapper fail hold at the
-BC corner by up to 274.6 ps (TNS -201,782 ps), and the hold repair stops at
-the flow's buffer limit after 6,021 buffers with 91.8 ps still missing. The
-input minimum delay of the constraints (5 % of the period) is referenced to
-the ideal clock at the port, while the receiving registers see the insertion
-delay of the tree, so every input bit must absorb that delay in buffers. The
-units placed so far have few enough inputs for the repair to finish. The
-constraints need port delays referenced to the insertion delay of the tree
-before the units with wide inputs can be placed (known issue).
+
+The port delays column names the reference of each run. trg_ingress runs
+with the current constraint file. trg_csr ran with the first input register
+as the reference, a register that is kept in that unit, and trg_pilot_est
+and trg_fo_track ran with port delays referenced to the ideal clock. Their
+figures stand for those constraints and have not been repeated with the
+output register. Each of these units ran on its RTL of this revision.
+trg_pilot_est also ran before instance caching was set for the slang front
+end (``SYNTH_SLANG_ARGS``).
+
+trg_pilot_est stopped in detailed routing when the machine ran out of
+memory. Its routing and final figures come from the flow's own ``finish``
+target, called in the same work area with the same configuration on two
+cores, so they are not from one complete ``make pnr`` run, and the work area
+was not kept for the corner check. Its setup and hold figures are the worst
+over both corners from the flow's final report. The router peaked at about
+6 GB and ended with no DRC violation.
+
+The WC hold slack of trg_fo_track was read by ``make pnr-final
+UNIT=trg_fo_track`` on a copy of its work area, which also found every one
+of its 17,035 signal nets routed. Its worst setup path runs at WC from the
+loop's reinitialization request to its integrator, and its worst hold path
+at BC lies in the estimate delay line of the NCO. In trg_csr the worst setup
+path runs from ``close_shift`` of the lock machine to the counters
+(``live``), and every one of its 8,543 signal nets is routed.
+
+The trg_ingress run with the current constraint file had passed clock tree
+synthesis and was in global routing when the figures above were taken, so
+the unit has no routed result yet. Placement gives 28,992 cells (5,776 um2)
+with +156.6 ps setup and +36.7 ps hold slack. After clock tree synthesis the
+hold repair finds no violation and inserts no buffer, and the worst hold
+slack of +9.7 ps lies in the delay line ``u_raw_delay`` of the unit.
 
 Not run
 -------
@@ -991,4 +1034,5 @@ The following were not run, so no figure above stands for them:
   which it uses the two low bits.
 - Hold timing and reset paths before placement. Resets are false paths
   there, and hold is checked only by ``make pnr``.
-- ``make pnr`` for trg_interp, trg_bps, trg_slip and trg_comp.
+- ``make pnr`` for trg_interp, trg_bps, trg_slip and trg_comp, and for
+  trg_pilot_est and trg_fo_track with the current constraint file.

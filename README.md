@@ -73,7 +73,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make blind-grid` | Blind 64QAM AWGN penalty of the C models against the carrier's offset from the test angles, and over eight seeds |
 | `make synth` | Per-unit synthesis on ASAP7 and timing at the slow corner before placement |
 | `make synth-bps-glue` | The glue of trg_bps with its group modules as black boxes, mapped by plain Yosys at `SYN_LANES` |
-| `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4) |
+| `make pnr UNIT=name` | Layout of one unit at LANES = 16 (trg_bps, trg_interp and trg_comp at LANES = 4), failing on a missed check |
+| `make pnr-final UNIT=name` | Slack at each corner and unrouted nets of an existing routed layout |
 | `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the netlist in Verilator, one library per unit (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about 70 minutes and 12 GB, not in CI) |
 | `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
@@ -81,8 +82,9 @@ OpenROAD flow scripts with the ASAP7 platform.
 
 `make pnr` places the block unit by unit at LANES = 16 (trg_bps,
 trg_interp and trg_comp at LANES = 4) with the same flow configuration and
-constraints as `make synth`, because a full-size unit does not fit the layout
-machine.
+constraint file as `make synth`, because a full-size unit does not fit the
+layout machine. In the layout the port delays are referenced to the clock
+pin of a wrapper output register instead of the ideal clock.
 
 ## Measured results
 
@@ -108,9 +110,9 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps; of trg_bps, the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
-| Layout of trg_csr (flow corners WC and BC) | setup and hold met, no DRC violation from the router | setup +350.5 ps, hold +20.8 ps, 9,731 cells, 0 router DRC violations | `make pnr UNIT=trg_csr` |
-| Layout of trg_pilot_est, LANES = 16 | setup and hold met, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps, 22,171 cells, 0 router DRC violations (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter) | `make pnr UNIT=trg_pilot_est` |
-| Layout of trg_fo_track, LANES = 16 | setup and hold met, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC), 17,927 cells, 0 router DRC violations | `make pnr UNIT=trg_fo_track` |
+| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net; port delays referenced to an input register | `make pnr UNIT=trg_csr` |
+| Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps (worst of both corners), 22,171 cells, 0 router DRC violations, unrouted nets not counted (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter); port delays referenced to the ideal clock | `make pnr UNIT=trg_pilot_est` |
+| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC) and +42.5 ps (WC), 17,927 cells, 0 router DRC violations, no unrouted net; port delays referenced to the ideal clock | `make pnr UNIT=trg_fo_track`, `make pnr-final UNIT=trg_fo_track` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 40 killed, 1 proved equivalent by eqy (M15), 2 waived as equivalent (M09, M11). M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
@@ -163,10 +165,14 @@ Every test label in `dv/known_failures.txt` is named below.
   routed through the flow's `finish` step), because a layout takes one to
   two hours here and trg_interp (90,858 cells) and trg_comp (60,924 cells)
   exceed the routable size even at LANES = 4.
-- `make pnr UNIT=trg_ingress` stops in clock tree synthesis with hold
-  repair at the flow's buffer limit (875 input registers up to 275 ps short),
-  because the input minimum delay is referenced to the ideal clock and not
-  to the insertion delay of the tree.
+- The layouts of trg_pilot_est and trg_fo_track have port delays referenced
+  to the ideal clock, and that of trg_csr to an input register, because they
+  ran before the constraint file took an output register as the reference.
+  They have not been repeated.
+- `make pnr UNIT=trg_ingress` has no routed result, because its run with
+  the current constraint file was still routing when these figures were
+  taken. It passed clock tree synthesis with no hold buffer (30,091 cells,
+  setup +146.4 ps, hold +9.7 ps).
 - Mutant M15 is settled by an eqy proof, not by a test, because the fault
   changes only reinitialization requests that the lock machine never makes.
 - `.ci/run` has not been timed on a 2-core machine, because none is
