@@ -88,11 +88,11 @@ pin of a wrapper output register instead of the ideal clock.
 
 ## Measured results
 
-The simulation figures at LANES = 256 come from a model of this RTL
-(`make build-256`), built before a declaration in trg_bps_lane was changed
-for synthesis (the verification chapter says why that leaves simulation
-alone). Its testbench predates five directed tests and the longer
-throughput steps, which have run at LANES = 16 and 4 (see known issues).
+The simulation figures at LANES = 256 come from the model of
+`make build-256` on this RTL. One declaration in trg_bps_lane was changed
+for the synthesis front end after that build, which leaves simulation
+unchanged (see the verification chapter). The tests that have not run at
+LANES = 256 are listed under known issues.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -126,39 +126,40 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 Every test label in `dv/known_failures.txt` is named below.
 
 - trg_bps misses its area budget with about 1,513 cells per lane-phase at
-  LANES = 256 (ceiling 400), because the distance and sum widths of the
-  bit-true model put the lane and window logic several times over it.
+  LANES = 256 against a ceiling of 400, because the distance and sum widths
+  of the bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
   because the unit (about 12.6 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
   `awgn_64qam_pilot` at LANES = 256, 16 and 4, `awgn_qpsk_pilot` and
-  `awgn_16qam_pilot` at LANES = 256, `awgn16_qpsk_pilot`) and the RSNR
-  target (0.515 dB at LANES = 256),
-  because each estimate averages one pilot pair, as the double-precision
-  model shows too (`make pilot-noise`).
+  `awgn_16qam_pilot` at LANES = 256, `awgn16_qpsk_pilot` at LANES = 16) and
+  the RSNR target (0.515 dB at LANES = 256), because each estimate averages
+  one pilot pair, which the double-precision model shows as well
+  (`make pilot-noise`).
 - Blind 64QAM misses the 0.3 dB AWGN penalty on four of eight seeds at
   LANES = 16 (0.123 to 0.736 dB), because with phase noise off the residual
-  carrier lies up to pi/64 from the nearest of the 16 blind test angles,
-  which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`); the
-  0.117 dB at LANES = 256 is a favourable seed.
-- `slip16_noise_block_130` fails, because two adjacent wrong pilots confirm
-  a false slip and the next right pilot is refused when its block ends with
-  a fine-index jump of exactly pi/4, so a slip outlives the next pilot when
-  pilots are wrong.
+  carrier lies up to pi/64 from the nearest test angle, which costs 0.11 to
+  1.10 dB at any lane count (`make blind-grid`), so the 0.117 dB at
+  LANES = 256 is that of a favourable seed.
+- In `slip16_noise_block_130` (LANES = 16) a slip outlives the next pilot,
+  because two adjacent wrong pilots confirm a false slip and the next right
+  pilot is refused when its block ends with a fine-index jump of exactly
+  pi/4.
 - At LANES = 256 the bit-true and double models leave the NCO about
-  0.025 rad apart, because with GAIN_P = 5 the arithmetic shift of the
-  proportional path rounds the small slope error of a full word down, which
-  the integrator offsets with a constant phase.
+  0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
+  path rounds the small slope error of a full word down and the integrator
+  offsets it with a constant phase.
 - The 64QAM quantization loss (about 0.1 dB) includes about 0.07 dB that is
   not quantization, because the double-precision model floors its output
   where the block rounds to 8 bits.
 - `bps_commit_stream`, `slip_blind_idle`, `slip_pb_idle`,
   `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
-  the longer throughput steps and seven blind 64QAM perf seeds have not run
-  at LANES = 256, because the model was built before they were added, and
-  `seq_wrap` is left out at LANES = 256 because 65,536 words take too long
-  on that model.
+  the longer throughput steps and the `make perf` runs
+  `awgn_64qam_blind_s319` to `awgn_64qam_blind_s325` have not run at
+  LANES = 256, because that model was built before they existed.
+- `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
+  long on that model.
 - `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
   routed through the flow's `finish` step), because a layout takes one to
   two hours here and trg_interp (93,335 cells) and trg_comp (60,924 cells)
