@@ -8,9 +8,10 @@ architecture against the requirements. Each finding below names the test,
 proof or run that checks its fix and gives its result on this revision.
 
 Tests are top-level labels of ``make test``. Labels in the
-``DV_SIZED_256_*`` lists run only on the LANES = 256 model, and every other
-label runs on the LANES = 16 model in CI. Results on the LANES = 256 model
-come from ``make test DV_LANES=256`` on a model of this RTL.
+``DV_SIZED_256_*`` lists run only on the LANES = 256 model. Every other label
+runs on the LANES = 16 model in CI, and the labels of the main list also on
+the LANES = 4 model. Results on the LANES = 256 model come from
+``make test DV_LANES=256`` on a model of this RTL.
 
 First round
 -----------
@@ -86,7 +87,7 @@ First round
      - ``regs_lock_zero_s128`` and ``regs16_lock_zero_s128``, both at
        LANES = 16 and S = 128: no lock before the first superframe start,
        loss on all-zero input counted once, and reacquisition.
-     - Pass.
+     - Pass at LANES = 16.
    * - 6
      - All-zero input declared about 12 slips per word and saturated the
        counters.
@@ -214,9 +215,7 @@ Second round
        ``slip16_gap_s128`` and ``slip16_gap_quarter``: a step before the
        gap, one slip flag on the word of its pilot, none after the gap, and
        no pilot outlived. The ``gaps`` runs of the trg_slip unit bench.
-     - Pass at LANES = 16, and the unit bench at LANES = 64 and 16. At
-       LANES = 4, outside CI, ``slip_gap_s128`` and ``slip_gap_quarter``
-       fail (known issue).
+     - Pass at LANES = 16 and 4, and the unit bench at LANES = 64 and 16.
    * - 3
      - The lock flag of a word cannot be the state after its own pilots and
        leave with the word within 32 clocks.
