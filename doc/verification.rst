@@ -105,9 +105,8 @@ Full-size model
 ~~~~~~~~~~~~~~~
 
 ``make build-256`` builds the LANES = 256 model, and
-``make test DV_LANES=256`` runs the main list on it. The build of this RTL
-took these resources, measured with ``/usr/bin/time`` on a shared 8-core
-machine:
+``make test DV_LANES=256`` runs the main list on it. The build took these
+resources, measured with ``/usr/bin/time`` on a shared 8-core machine:
 
 .. list-table::
    :header-rows: 1
@@ -128,16 +127,16 @@ machine:
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The model was built from the RTL of this revision before the argument of
-the slicer error in ``trg_bps_lane`` was declared as a plain signed vector.
-That change alters how the synthesis front end reads a part-select and not
-what the language or the simulator reads, and ``make test`` at LANES = 16
-and 4 and ``make test-unit`` give the same results on both forms. The model
-also has the testbench as it stood before the tests ``bps_commit_stream``, ``slip_blind_idle``,
-``slip_pb_idle``, ``rotation_sweep_pb`` and ``rotation_sweep_blind`` were
-added and before the throughput tests were given one superframe and the
-latency per step. Those five tests and the longer throughput steps have run
-at LANES = 16 and 4 only.
+The figures below come from a model of this RTL in which the argument of the
+slicer error in ``trg_bps_lane`` is still declared with a signed typedef
+(see Gate-level simulation). The plain signed vector that replaced it
+changes how the synthesis front end reads a part-select and not what the
+simulator reads, and ``make test`` at LANES = 16 and 4 and
+``make test-unit`` give the same results on both forms. The tests
+``bps_commit_stream``, ``slip_blind_idle``, ``slip_pb_idle``,
+``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges`` and
+``apb_presetn`` and the throughput steps of one superframe and the latency
+were not in its testbench and have not run at LANES = 256.
 
 ``make test DV_LANES=256`` runs the 90 runs of the main list on it and the 61
 LANES = 16 runs on the LANES = 16 model. All pass except the known issues:
@@ -201,8 +200,6 @@ are checked as well.
        known issues.
    * - Build of the LANES = 4 model, two jobs
      - 3 min 30 s, 295 CPU seconds, 0.40 GB peak
-   * - The 69 runs at LANES = 4 before the five newest tests, four jobs
-     - 23 s, 74 CPU seconds
    * - Whole ``make test DV_LANES=4`` with both models built, four jobs
      - 2 min 41 s, 444 CPU seconds
 
@@ -219,7 +216,7 @@ location, the confirmation rule and the floor). M45 sits on the prefix AND
 of the trg_interp look-ahead visibility and was placed by hand when the
 line of M09 was removed. Its fault is the one that the operator list gives
 for its line. A row leaves the table only when its line is gone, which is
-why M09 and M42 are missing. Each row gives the old and
+why M09, M42 and M46 are missing. Each row gives the old and
 new text of one line and the test that must catch it, written
 ``test:seed`` with an optional lane count (16 unless given) and plusargs
 (``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
@@ -229,9 +226,7 @@ listed in ``dv/mutants_units.txt`` run in CI.
 A row is found by its old text rather than by its line number, so edits
 elsewhere in the file do not lose it. Where the text occurs more than once,
 the occurrence nearest to the recorded line is taken, and the run prints the
-line it used. A row leaves the table only when its text is gone, and new
-rows take numbers above the highest. M42, M45 and M46 are absent because
-their lines no longer exist in trg_bps.
+line it used.
 
 ``make mutants`` builds and runs its models as targets of one make under one
 job server (``MUTANT_JOBS`` wide) in three steps:
@@ -817,9 +812,9 @@ turned segments that outlived a pilot come from the rotation-matching
 detector at the output. The figures below were measured on the full-size
 model of this RTL. The same run measured RSNR cost, quantization loss and
 the AWGN penalty in every mode, and 39 of the 40 rows of its table met their
-targets; the pilot-only RSNR cost is the miss (below). It took 12 minutes
-with two jobs, beside the main list. The seven seeds of blind 64QAM added
-since (``awgn_64qam_blind_s319`` to ``_s325``) have not run at LANES = 256.
+targets. The pilot-only RSNR cost is the miss (below). It took 12 minutes
+with two jobs, beside the main list. The seven further seeds of blind 64QAM
+(``awgn_64qam_blind_s319`` to ``_s325``) have not run at LANES = 256.
 
 .. list-table::
    :header-rows: 1
@@ -1139,7 +1134,7 @@ the carrier. It also counts the slips and corrected symbols of the model and
 the slips of the detector at the output. The target takes 12 to 15 minutes with
 two jobs.
 
-In the first runs the loop is off (LOOP = 0), so the coarse phase stays 0 and
+In the first rows the loop is off (LOOP = 0), so the coarse phase stays 0 and
 the carrier is set 0 to pi/64 away from the test angle 5pi/32. The variance
 is that of the derotation error of the bit-true model.
 
@@ -1189,7 +1184,7 @@ the reduced size. No run of the target had a slip, a corrected symbol, a
 symbol more than pi/4 off the carrier or a detector slip, so cycle slips play
 no part either.
 
-In the other runs the loop has its register defaults and the carrier is
+In the other rows the loop has its register defaults and the carrier is
 0.5 rad, as in the AWGN test, on the seeds of the ``awgn_64qam_blind`` rows
 of ``make perf``. The offset is that of the bit-true model. The last column
 is the single-point penalty of the LANES = 16 block at 19.74 dB from
