@@ -112,19 +112,16 @@ the flow's defaults. Cell counts and slack differ between the two scripts in
 both directions.
 
 The keep size must stay below the size of one ``trg_sincos``, so that each
-sine table is kept and mapped by an ABC run of its own. With a keep size of
-20,000 the tables of a ``trg_interp`` group are mapped inside the group, which
-raises the peak memory of the synthesis step at LANES = 4 (eight tables) from
-0.56 GB to 0.94 GB and exceeds 3.5 GB at LANES = 16 (32 tables). With 2,000
-the LANES = 16 run peaks at 2.2 GB.
+sine table is kept and mapped by an ABC run of its own. Tables mapped inside
+their ``trg_interp`` group take the synthesis step of that unit past 3.5 GB
+at LANES = 16, against 2.2 GB with each table kept.
 
 The timing step reads the constraints as the synthesis step writes them back,
 with one input delay for every input bit. OpenSTA keeps a search tag for each
 input delay and hashes these tags alike, so the arrival search grows with the
 square of the number of constrained inputs. On the netlist of
-``trg_bps_window`` at LANES = 256, which has 53,321 inputs, the search takes
-90 s with 6,000 of them constrained and 498 s with 12,000, and it had not
-finished after 50 minutes with all of them. The timing step therefore turns
+``trg_bps_window`` at LANES = 256, which has 53,321 inputs, the search with every
+input constrained had not ended after 50 minutes. The timing step therefore turns
 the input delays into path delays from the ports, grouped by value: a
 ``set_max_delay`` of the period less the maximum input delay and a
 ``set_min_delay`` of the negated minimum input delay. With one clock and
@@ -185,8 +182,9 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_interp and
-trg_slip and trg_comp rows ran with ``SYN_CORES=6``, beside other work, and the others with ``SYN_CORES=2``.
+step together, and peak memory the larger of the two. The trg_interp,
+trg_slip and trg_comp rows ran with ``SYN_CORES=6`` beside other work, and
+the others with ``SYN_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +304,8 @@ In trg_fo_track the 16 groups of ``trg_fo_lanes`` share one mapped module,
 and no lane NCO path is among the ten worst. In trg_pilot_est the 16 pilot
 products and the 16 CORDIC instances share one mapped module each.
 
-No reduced-lane run of ``make synth`` on the current RTL is listed.
+Apart from trg_interp and trg_comp at LANES = 4, the lane count of their
+layout (below), no run of ``make synth`` at a reduced lane count is given.
 
 Unit structure
 --------------
@@ -392,37 +391,11 @@ These widths and counts are those of the ``$mul`` cells in a Yosys netlist
 of ``trg_interp_group`` at LANES = 16, read with ``read_slang`` and taken
 through the coarse script and ``wreduce``. No make target runs this check.
 
-``make synth SYN_UNITS=trg_interp SYN_CORES=6`` at LANES = 256 gives the
-figures below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 10 10 10 10 10 10 22
-
-   * - Lanes
-     - Cells
-     - Cells per lane
-     - Area (um2)
-     - Slack (ps)
-     - TNS (ps)
-     - Wall time
-     - Peak memory
-     - Measured by
-   * - 256
-     - 3,651,203
-     - 14,263
-     - 396,160
-     - 542.1
-     - 0.0
-     - 0:13:08
-     - 14,516 MB
-     - ``make synth SYN_UNITS=trg_interp``
-
-The worst path runs from the registered interval difference
-(``span_diff_q``) into the interpolation of the first group, so the estimate
-position match and the interval selection in front of that register are no
-longer the worst paths. Synthesis took 8 min 30 s and the timing step
-4 min 38 s.
+At LANES = 256 (results table above) the worst path runs from the
+registered interval difference (``span_diff_q``) into the interpolation of
+the first group, so the estimate position match and the interval selection
+in front of that register are not among the worst paths. Synthesis took
+8 min 30 s and the timing step 4 min 38 s.
 
 Each grid point of the match is an OR over every look-ahead slot, written as
 a reduction so that it maps to a tree and not to a chain of one gate per
@@ -730,12 +703,7 @@ modules by the flow.
 The wall time grows much faster than the glue. The coarse script takes 2 to
 4 minutes at LANES = 64 and 128 and 29 minutes at 256, where every pass over
 the flattened glue (1.8 million wire bits) is 8 to 12 times slower than at
-128 for less than twice the logic. Summed in wall time over the coarse
-script in two runs of the same commands, ``opt_clean`` takes 82 s at
-LANES = 128 and 735 s at 256, ``opt_expr`` 22 s and 249 s, ``check`` 53 s
-and 192 s and ``fsm_detect`` 10 s and 129 s. Keeping the hierarchy through the script did
-not shorten the run at LANES = 128 (10 min 55 s), and mapping to gates
-before the opt passes made each ``opt_clean`` slower (27 s against 5 s).
+128 for less than twice the logic.
 
 Each group module has a registered wrapper of its own
 (``trg_bps_group_flat``, ``trg_bps_window_flat`` and ``trg_bps_pick_flat``),
@@ -803,12 +771,11 @@ own area script. Its worst path runs from the reduced symbol of a lane to the
 pilot sign register of the group, and total negative slack is zero.
 
 The stages of the lane and the group were also timed outside the flow. The
-group was read with
-its lanes as black boxes (``--blackboxed-module trg_bps_lane``), mapped as
+group was read with its lanes as black boxes
+(``--blackboxed-module trg_bps_lane``), mapped as
 the flow maps it (``techmap``, then ``abc`` with the flow's area script and
 ``-D 1706.7``), and its register-to-register paths were timed by OpenSTA at
-the slow corner without wires. The worst slack is +462 ps, where a single
-chain along the group gives -151 ps read the same way. The lane was mapped
+the slow corner without wires. The worst slack is +462 ps. The lane was mapped
 and timed the same way on its own. Its rotation stage, from the reduced
 symbol to the slicer error registers, has a slack of +458 ps, and the squared
 distance leaves the lane 1,002 ps after the clock edge. The joint add and the
@@ -819,8 +786,8 @@ the plain Yosys script above, and to 114,760 cells with the flow's area
 script. The plain Yosys figures of the lane and the group, and the timing of
 the lane stages above, were read before the slicer error argument of the
 lane became a plain signed vector, which removes a sign extension of three
-bits in each lane. With 16 instances of each group module the unit at LANES = 256 adds
-up as follows:
+bits in each lane. With 16 instances of each group module the unit at
+LANES = 256 adds up as follows:
 
 .. list-table::
    :header-rows: 1
