@@ -350,7 +350,9 @@ that completed a transfer, and ``paddr``, ``pwrite``, ``pwdata`` and
 Register map
 ------------
 
-Offsets are byte addresses. The mode registers from MODE to SLIP form the
+Offsets are byte addresses, and the register header
+``include/trg_cpe_regs.h`` gives the same offsets and fields to software.
+The mode registers from MODE to SLIP form the
 shadow set. Software writes them and then writes COMMIT, and the set is copied
 to the active set at the next superframe start at which the jump tables are
 ready, as described under Commit. Reads of the mode registers return the
@@ -658,6 +660,14 @@ Requests that meet
    * - ``presetn`` and a commit
      - The commit is taken with the shadow set from before the edge. The
        shadow set then holds its defaults and the request is clear.
+   * - ``presetn`` and a counter increment or a closed lock window
+     - The reset wins, so the counters, their snapshot, PILOT_POWER and
+       ERROR_POWER become 0 and the increment or the powers of the window
+       are lost. STATUS.LOCK takes the state after the window, and
+       STATUS.FRAMED is set by a superframe start at that edge.
+   * - ``rst_n`` and ``presetn``
+     - Each reset has its own effect. The active and the shadow set take
+       their defaults, no request is pending and no word is accepted.
 
 Counters
 --------
