@@ -135,14 +135,15 @@ simulator reads, and ``make test`` at LANES = 16 and 4 and
 ``make test-unit`` give the same results on both forms. The tests
 ``bps_commit_stream``, ``slip_blind_idle``, ``slip_pb_idle``,
 ``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges`` and
-``apb_presetn`` and the throughput steps of one superframe and the latency
-were not in its testbench and have not run at LANES = 256.
+``apb_presetn`` were not in its testbench, whose throughput tests did not
+yet wait one superframe and the latency after each commit, so these have not
+run at LANES = 256.
 
-``make test DV_LANES=256`` runs the 90 runs of the main list on it and the 61
-LANES = 16 runs on the LANES = 16 model. All pass except the known issues:
-the AWGN penalties of pilot-only mode in ``ber_awgn``, ``awgn_qpsk_pilot``,
-``awgn_16qam_pilot`` and ``awgn_64qam_pilot`` (0.49 to 0.65 dB) at
-LANES = 256, and ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at
+With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
+on this model and the 61 LANES = 16 runs on the LANES = 16 model. All pass
+except the known issues: the AWGN penalties of pilot-only mode in
+``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
+``awgn_64qam_pilot`` (0.49 to 0.65 dB) at LANES = 256, and ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at
 LANES = 16. It took 30 min 18 s with four jobs. Every ``loop_step`` run
 holds FREQ within 0.074 MHz of each step over its last 256 words, and the
 latency is 30 clocks on every word in every mode.
@@ -153,9 +154,9 @@ Smallest model
 ``make test DV_LANES=4`` runs the main list on the LANES = 4 model, the
 smallest lane count of the design, and the LANES = 16 lists as usual.
 ``DV_TESTS_16=`` on the same line leaves the LANES = 16 lists out, and CI
-runs it that way after ``make coverage``. The latency at LANES = 4 is 170 clocks, because the
-look-ahead of interpolation and of slip correction spans 64 words each and
-that of BPS 15 words.
+runs it that way after ``make coverage``. The latency at LANES = 4 is
+170 clocks, because the look-ahead of interpolation and of slip correction
+spans 64 words each and that of BPS 15 words.
 
 Below LANES = 16 the testbench keeps the symbol counts of LANES = 16. WORDS
 and every superframe length are multiplied by 16 / LANES (``words_at_16`` in
