@@ -88,11 +88,11 @@ pin of a wrapper output register instead of the ideal clock.
 
 ## Measured results
 
-The simulation figures at LANES = 256 come from the model of
-`make build-256` on this RTL. One declaration in trg_bps_lane was changed
-for the synthesis front end after that build, which leaves simulation
-unchanged (see the verification chapter). The tests that have not run at
-LANES = 256 are listed under known issues.
+The simulation figures at LANES = 256 come from a `make build-256` model of
+this RTL in which one declaration of trg_bps_lane still has the form that
+was changed for the synthesis front end, which simulates the same (see the
+verification chapter). The tests that have not run at LANES = 256 are
+listed under known issues.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
