@@ -203,10 +203,9 @@ are checked as well.
      - 3 min 30 s, 295 CPU seconds, 0.40 GB peak
    * - Whole ``make test DV_LANES=4`` with both models built, four jobs
      - 2 min 41 s, 444 CPU seconds
-
-The runs above do not include ``reset_edges``, ``apb_presetn`` and
-``seq_wrap``. Each passes on the LANES = 16 model in ``make sim`` with the
-seed of its label (301, 302 and 303), and none has run at LANES = 4.
+   * - ``reset_edges``, ``apb_presetn`` and ``seq_wrap``
+     - Not in the runs above and not run at LANES = 4. Each passes on the
+       LANES = 16 model in ``make sim`` with the seed of its label.
 
 Mutants
 -------
