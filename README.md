@@ -123,7 +123,8 @@ listed under known issues.
 
 ## Known issues
 
-Every test label in `dv/known_failures.txt` is named below.
+Every test label in `dv/known_failures.txt` is named below, and every
+failing test named below is in that list.
 
 - trg_bps misses its area budget with about 1,513 cells per lane-phase at
   LANES = 256 against a ceiling of 400, because the distance and sum widths
