@@ -47,13 +47,11 @@ First round
        synthesis, layout unit by unit.
      - ``make synth`` per unit at LANES = 256, which maps each group module
        once, and ``make pnr`` unit by unit.
-     - Budget missed (known issue). trg_bps_group 775, trg_bps_window 583
-       and trg_bps_pick 131 cells per lane-phase through the flow and the
-       glue 24 by plain Yosys, about 1,513 against a ceiling of 400. No
-       ``make synth`` figure for the whole trg_bps. trg_interp has 14,263
-       cells per lane and trg_comp 9,173, so BPS is not the only large
-       unit. ``make pnr`` has passed for trg_csr and trg_fo_track
-       only.
+     - Budget missed (known issue), about 1,513 cells per lane-phase
+       against a ceiling of 400, summed over the group modules and the glue.
+       No ``make synth`` figure for the whole trg_bps. trg_interp and
+       trg_comp are large as well (14,263 and 9,173 cells per lane).
+       ``make pnr`` has passed for trg_csr and trg_fo_track only.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols; in pilot and BPS mode every declared slip was false.
@@ -127,10 +125,9 @@ First round
      - The latency check of every test, and the slack of ``make synth`` at
        the slow corner before placement, LANES = 256.
      - Latency passes at LANES = 16 (62 clocks) and at LANES = 256 (30
-       clocks). Slack: trg_ingress +368, trg_pilot_est +687, trg_fo_track
-       +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825,
-       trg_bps_group +245, trg_bps_window +193 and trg_bps_pick +864 ps.
-       The whole trg_bps is not timed (known issue).
+       clocks). Slack is positive in every unit and in each group module of
+       trg_bps (physical design chapter). The whole trg_bps is not timed
+       (known issue).
    * - 9
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.
