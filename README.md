@@ -140,9 +140,9 @@ failing test named below is in that list.
   (`make pilot-noise`).
 - Blind 64QAM misses the 0.3 dB AWGN penalty on four of eight seeds at
   LANES = 16 (0.123 to 0.736 dB), because with phase noise off the residual
-  carrier lies up to pi/64 from the nearest test angle, which costs 0.11 to
-  1.10 dB at any lane count (`make blind-grid`), so the 0.117 dB at
-  LANES = 256 is that of a favourable seed.
+  carrier lies up to pi/64 from the nearest of the 16 blind test angles,
+  which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
+  0.117 dB at LANES = 256 is that of a favourable seed.
 - In `slip16_noise_block_130` (LANES = 16) a slip outlives the next pilot,
   because two adjacent wrong pilots confirm a false slip and the next right
   pilot is refused when its block ends with a fine-index jump of exactly
