@@ -1,11 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed in two rounds before the RTL was written. The
-first round worked concrete cases through it in ordinary operation, at limits
-and errors, and against the budgets. The second round read the revised
-architecture against the requirements. Each finding below names the test,
-proof or run that checks its fix and gives its result on this revision.
+The architecture was reviewed before the RTL was written. The reviewers
+worked concrete cases through it in ordinary operation, at limits and
+errors, and against the budgets. The findings of later changes to the
+architecture follow in a second table. Each finding names the test, proof or
+run that checks its fix and gives its result on this revision.
 
 Tests are top-level labels of ``make test``. Labels in the
 ``DV_SIZED_256_*`` lists run only on the LANES = 256 model. Every other label
@@ -13,8 +13,8 @@ runs on the LANES = 16 model in CI, and the labels of the main list also on
 the LANES = 4 model. Results on the LANES = 256 model come from
 ``make test DV_LANES=256`` on a model of this RTL.
 
-First round
------------
+Architecture review
+-------------------
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +176,8 @@ First round
        partial span of the finding arises only on the LANES = 256 model.
      - Pass at LANES = 16, and the LANES = 256 labels pass.
 
-Second round
-------------
+Later architecture changes
+--------------------------
 
 .. list-table::
    :header-rows: 1

@@ -216,11 +216,11 @@ logic, each fault taken from the fixed operator list of
 ``scripts/mutants.py``. Rows M31 to M44 were chosen by hand in trg_slip and
 trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
 exclusion, joint and per-polarization sums, carries across words, slip
-location, the confirmation rule and the floor). M45 sits on the prefix AND
+location, the confirmation rule and the floor). M47 sits on the prefix AND
 of the trg_interp look-ahead visibility and was placed by hand when the
 line of M09 was removed. Its fault is the one that the operator list gives
 for its line. A row leaves the table only when its line is gone, which is
-why M09, M42 and M46 are missing. Each row gives the old and
+why M09, M42, M45 and M46 are missing. Each row gives the old and
 new text of one line and the test that must catch it, written
 ``test:seed`` with an optional lane count (16 unless given) and plusargs
 (``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
@@ -298,9 +298,9 @@ empty build folder and compiler cache, gave the figures below on 8 cores
 shared with other jobs (load average about 20). That run was made on the
 RTL before the trg_interp visibility became a prefix AND, while M09 was a
 waived row without a test. It killed the 40 rows with a test, proved M15
-equivalent and waived M09 and M11. M45 is killed by the assertion
+equivalent and waived M09 and M11. M47 is killed by the assertion
 ``a_grid_run`` of the trg_interp checker in
-``make mutants MUTANT_ROWS=M03,M04,M45,M16,M18,M28``, which kills the
+``make mutants MUTANT_ROWS=M03,M04,M47,M16,M18,M28``, which kills the
 other five trg_interp rows as well. The 2-core figure is the CPU time divided by two. No single job
 sets a longer floor, because the longest eqy partition took 442 s.
 
