@@ -6,7 +6,7 @@ draw N    appends N rows to dv/mutants.tsv: lines drawn once with shuf,
 run       applies every row of the units listed in dv/mutants_units.txt to
           a copy of the tree, alone or with other rows behind a run-time
           selector, and runs the row's test against it; a row with the
-          status equivalent is proved by eqy instead
+          status equivalent is proved by eqy or sby instead
 """
 import argparse
 import os
@@ -20,7 +20,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants_units.txt")
 # wall-clock limit of one test run, far above the cycle watchdog of every test
 SECONDS = 900
-# wall-clock limit of one eqy proof, so that a stalled engine fails the row
+# wall-clock limit of one equivalence proof, so that a stalled engine fails the row
 PROOF_SECONDS = 3600
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\tnote"
 
@@ -285,16 +285,41 @@ def test_of(row):
             " ".join(fields[3].split(",")) if len(fields) > 3 else "+WORDS=512")
 
 
-# an equivalence proof by eqy of the unmutated and the mutated tree, with the
-# configuration dv/equiv/NAME.eqy named by the test field eqy:NAME
-def eqy_line(row, base, work):
-    name = row["test"].split(":", 1)[1]
-    with open(os.path.join(base, "dv", "equiv", name + ".eqy")) as f:
-        config = f.read().replace("GOLD", base).replace("GATE", work)
-    with open(work + ".eqy", "w") as f:
-        f.write(config)
-    return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} eqy -f -d {work}.eqy.d "
-            f"{work}.eqy > {work}.out 2>&1; echo \"eqy exit status $$?\" >> {work}.out; }}\n")
+# An equivalence proof of the unmutated and the mutated tree, by eqy with the
+# configuration dv/equiv/NAME.eqy for the test field eqy:NAME, or by sby with
+# dv/equiv/NAME.sby for sby:NAME. A configuration that does not read the
+# mutated file from the mutated tree would prove nothing about the fault, so
+# its proof is not started and the row stays unproved.
+PROVERS = ("eqy", "sby")
+
+
+def proof_line(row, base, work):
+    tool, name = row["test"].split(":", 1)
+    with open(os.path.join(base, "dv", "equiv", f"{name}.{tool}")) as f:
+        config = f.read()
+    if "GATE/" + row["file"] not in config:
+        with open(work + ".out", "w") as f:
+            f.write(f"{tool}:{name} does not read GATE/{row['file']}\n")
+        return "\t@true\n"
+    with open(f"{work}.{tool}", "w") as f:
+        f.write(config.replace("GOLD", base).replace("GATE", work))
+    return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {tool} -f "
+            f"-d {work}.{tool}.d {work}.{tool} > {work}.out 2>&1; "
+            f"echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
+
+
+# Proved means that the prover printed a passing DONE line as its last and
+# exited with status 0. A failure, an error, an undecided result, a crash
+# or a time-out leaves the row unproved.
+def proof_verdict(tool, out):
+    lines = tail(out, 10**6)
+    done = [l for l in lines if " DONE " in l]
+    status = [l for l in lines if l.startswith(f"{tool} exit status ")]
+    proved = bool(done) and "DONE (PASS" in done[-1] and status == [f"{tool} exit status 0"]
+    verdict = "proved equivalent" if proved else "not proved equivalent"
+    if status and status[-1] in (f"{tool} exit status 124", f"{tool} exit status 137"):
+        verdict += f" (time-out after {PROOF_SECONDS} s)"
+    return proved, verdict
 
 
 def verdict(out):
@@ -426,8 +451,8 @@ def shared_copy(group, archive, work, lanes):
     return []
 
 
-# Every build and run is a target of one make under one job server. The eqy
-# proofs go first because each is a single long job. A model of its own
+# Every build and run is a target of one make under one job server. The
+# equivalence proofs go first because each is a single long job. A model of its own
 # waits for the unmutated model of its lane count, whose objects it then
 # takes from the compiler cache wherever the fault leaves them unchanged.
 # Each test also runs on the unmutated copy, because a test that fails there
@@ -438,7 +463,7 @@ def run_rows(rows, build, cache, jobs):
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
                              check=True).stdout
     for name in os.listdir(build):
-        if name.endswith((".out", ".eqy")):
+        if name.endswith((".out",) + tuple("." + tool for tool in PROVERS)):
             os.remove(os.path.join(build, name))
     logs = os.path.join(build, "logs")
     shutil.rmtree(logs, ignore_errors=True)
@@ -465,7 +490,7 @@ def run_rows(rows, build, cache, jobs):
             verdicts[row["id"]] = "line gone"
             continue
         lines[row["id"]] = index + 1
-        if row["test"].startswith("eqy:"):
+        if row["test"].split(":", 1)[0] in PROVERS:
             proofs.append(row)
             continue
         choice = selection(row, text, index)
@@ -493,7 +518,7 @@ def run_rows(rows, build, cache, jobs):
     for row in proofs:
         work = os.path.join(build, row["id"])
         apply(row, archive, work)
-        targets.append((row["id"], [], eqy_line(row, base, work)))
+        targets.append((row["id"], [], proof_line(row, base, work)))
 
     # the models of several lane counts share the C objects of one tree,
     # which are built first so that their builds do not race
@@ -565,11 +590,7 @@ def run_rows(rows, build, cache, jobs):
 
     for row in proofs:
         out = os.path.join(build, row["id"] + ".out")
-        done = [l for l in tail(out, 10**6) if " DONE " in l]
-        proved = bool(done) and "DONE (PASS" in done[-1]
-        verdicts[row["id"]] = "proved equivalent" if proved else "not proved equivalent"
-        if any(line in ("eqy exit status 124", "eqy exit status 137") for line in tail(out, 3)):
-            verdicts[row["id"]] += f" (time-out after {PROOF_SECONDS} s)"
+        proved, verdicts[row["id"]] = proof_verdict(row["test"].split(":", 1)[0], out)
         if not proved:
             details[row["id"]] = (out, tail(out))
     for row in own + [row for _, members in shared.values() for row in members]:
