@@ -269,15 +269,33 @@ waived, and the run fails when more are.
      - Waived as equivalent. The signal has no load and only marks fields
        as read for lint.
    * - M15
-     - Proved equivalent by eqy (``dv/equiv/trg_fo_loop.eqy``) at
-       LANES = 16, with trg_fo_loop inside the harness
-       ``dv/equiv/trg_fo_loop_env.sv``. The harness numbers the slope words
-       in order and lets a reinitialization name any word from the next one
-       that the loop has not taken back to K_LOCK words before it, from
-       reset on, so a request may also name a word before the reset. That
-       covers every request of the lock machine, which sits after the loop
-       and less than K_LOCK words behind it, and the fault changes only
-       requests outside that range.
+     - Proved equivalent at LANES = 16 by ``dv/equiv/trg_fo_loop.sby``, a
+       k-induction of depth 4 in SymbiYosys. The miter
+       ``dv/equiv/trg_fo_loop_miter.sv`` drives two copies of the harness
+       ``dv/equiv/trg_fo_loop_env.sv`` from the same inputs, one with
+       trg_fo_loop from the unmutated tree and one from the mutated tree,
+       and asserts that their outputs agree on every clock from reset. The
+       harness numbers the slope words in order and lets a reinitialization
+       name any word from the next one that the loop has not taken back to
+       K_LOCK words before it, from reset on, so a request may also name a
+       word before the reset. That covers every request of the lock
+       machine, which sits after the loop and less than K_LOCK words behind
+       it.
+
+       To close the induction the miter also asserts that the two copies
+       hold the same word count, pending ring, valid bits and integrator,
+       that the unmutated loop expects the word after the last one it took,
+       and that the mutated loop expects that last word itself, or word 0
+       before it has taken one. These invariants are proven together with
+       the outputs and nothing is assumed. The fault therefore adds one word
+       to the distance from the expected word to the requested one, which
+       stays between 0 and K_LOCK + 1 across the wrap of the word numbers.
+       Neither the late test nor the store window changes as long as
+       K_LOCK + 1 is less than PENDING. K_LOCK is 78 and PENDING is 128 at
+       LANES = 16, and PENDING exceeds K_LOCK by at least 4 at every lane
+       count from 4 to 256. The proof fails when the harness allows a lag
+       of K_LOCK + 1. ``make mutants MUTANT_ROWS=M15`` takes about 12 s, of
+       which the proof takes 5 s of one core.
 
 The eqy proofs start first. The proof of M15 is split by eqy into about 200
 partitions, which take their turns from the same job server as the model
