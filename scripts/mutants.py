@@ -303,19 +303,22 @@ def proof_line(row, base, work):
         return "\t@true\n"
     with open(f"{work}.{tool}", "w") as f:
         f.write(config.replace("GOLD", base).replace("GATE", work))
+    # sby appends the task name to the folder of each task
+    folder = "--prefix" if tool == "sby" else "-d"
     return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {tool} -f "
-            f"-d {work}.{tool}.d {work}.{tool} > {work}.out 2>&1; "
+            f"{folder} {work}.{tool}.d {work}.{tool} > {work}.out 2>&1; "
             f"echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
 
 
-# Proved means that the prover printed a passing DONE line as its last and
-# exited with status 0. A failure, an error, an undecided result, a crash
-# or a time-out leaves the row unproved.
+# Proved means that every DONE line of the prover, one for each sby task,
+# reports a pass and that it exited with status 0. A failure, an error, an
+# undecided result, a crash or a time-out leaves the row unproved.
 def proof_verdict(tool, out):
     lines = tail(out, 10**6)
     done = [l for l in lines if " DONE " in l]
     status = [l for l in lines if l.startswith(f"{tool} exit status ")]
-    proved = bool(done) and "DONE (PASS" in done[-1] and status == [f"{tool} exit status 0"]
+    proved = (bool(done) and all("DONE (PASS" in l for l in done)
+              and status == [f"{tool} exit status 0"])
     verdict = "proved equivalent" if proved else "not proved equivalent"
     if status and status[-1] in (f"{tool} exit status 124", f"{tool} exit status 137"):
         verdict += f" (time-out after {PROOF_SECONDS} s)"
