@@ -269,8 +269,9 @@ waived, and the run fails when more are.
      - Waived as equivalent. The signal has no load and only marks fields
        as read for lint.
    * - M15
-     - Proved equivalent at LANES = 16 by ``dv/equiv/trg_fo_loop.sby``, a
-       k-induction of depth 4 in SymbiYosys. The miter
+     - Proved equivalent by ``dv/equiv/trg_fo_loop.sby``, a k-induction of
+       depth 4 in SymbiYosys, once for each lane count from 4 to 256,
+       because K_LOCK and PENDING depend on it. The miter
        ``dv/equiv/trg_fo_loop_miter.sv`` drives two copies of the harness
        ``dv/equiv/trg_fo_loop_env.sv`` from the same inputs, one with
        trg_fo_loop from the unmutated tree and one from the mutated tree,
@@ -291,11 +292,11 @@ waived, and the run fails when more are.
        to the distance from the expected word to the requested one, which
        stays between 0 and K_LOCK + 1 across the wrap of the word numbers.
        Neither the late test nor the store window changes as long as
-       K_LOCK + 1 is less than PENDING. K_LOCK is 78 and PENDING is 128 at
-       LANES = 16, and PENDING exceeds K_LOCK by at least 4 at every lane
-       count from 4 to 256. The proof fails when the harness allows a lag
-       of K_LOCK + 1. ``make mutants MUTANT_ROWS=M15`` takes about 12 s, of
-       which the proof takes 5 s of one core.
+       K_LOCK + 1 is less than PENDING. PENDING exceeds K_LOCK by at least
+       4 at every lane count (60 and 64 at LANES = 32). The proof fails
+       when the harness allows a lag of K_LOCK + 1.
+       ``make mutants MUTANT_ROWS=M15`` takes about 35 s, of which the seven
+       proofs take 30 s of one core.
 
 The eqy proofs start first. The proof of M15 is split by eqy into about 200
 partitions, which take their turns from the same job server as the model

@@ -303,10 +303,14 @@ def proof_line(row, base, work):
         return "\t@true\n"
     with open(f"{work}.{tool}", "w") as f:
         f.write(config.replace("GOLD", base).replace("GATE", work))
-    # sby appends the task name to the folder of each task
-    folder = "--prefix" if tool == "sby" else "-d"
-    return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {tool} -f "
-            f"{folder} {work}.{tool}.d {work}.{tool} > {work}.out 2>&1; "
+    # sby runs one process at a time and outside the job server. It keeps the
+    # job slot of an engine that it stops once another engine has failed, and
+    # with tasks still to run it then waits for a slot forever.
+    command = f"eqy -f -d {work}.eqy.d"
+    if tool == "sby":
+        command = f"env -u MAKEFLAGS -u MFLAGS sby -j 1 -f --prefix {work}.sby.d"
+    return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {command} "
+            f"{work}.{tool} > {work}.out 2>&1; "
             f"echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
 
 
