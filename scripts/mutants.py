@@ -303,15 +303,23 @@ def proof_line(row, base, work):
         return "\t@true\n"
     with open(f"{work}.{tool}", "w") as f:
         f.write(config.replace("GOLD", base).replace("GATE", work))
-    # sby runs one process at a time and outside the job server. It keeps the
-    # job slot of an engine that it stops once another engine has failed, and
-    # with tasks still to run it then waits for a slot forever.
-    command = f"eqy -f -d {work}.eqy.d"
+    command = f"eqy -f -d {work}.eqy.d {work}.eqy"
     if tool == "sby":
-        command = f"env -u MAKEFLAGS -u MFLAGS sby -j 1 -f --prefix {work}.sby.d"
+        command = sby_command(f"{work}.sby")
     return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {command} "
-            f"{work}.{tool} > {work}.out 2>&1; "
-            f"echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
+            f"> {work}.out 2>&1; echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
+
+
+# Each task of an sby configuration runs in a sby of its own, one process at
+# a time and outside the job server. Once an engine has failed, sby keeps the
+# job slot of the engine that it stops, and a later task of the same sby
+# then waits for a slot forever.
+def sby_command(config):
+    tasks = subprocess.run(["sby", "--dumptasks", config], capture_output=True,
+                           text=True).stdout.split() or [""]
+    runs = [f"env -u MAKEFLAGS -u MFLAGS sby -j 1 -f -d {config}.d{'_' + task if task else ''} "
+            f"{config} {task} || status=1" for task in tasks]
+    return f"sh -c 'status=0; {'; '.join(runs)}; exit $$status'"
 
 
 # Proved means that every DONE line of the prover, one for each sby task,
