@@ -295,8 +295,8 @@ waived, and the run fails when more are.
        K_LOCK + 1 is less than PENDING. PENDING exceeds K_LOCK by at least
        4 at every lane count (60 and 64 at LANES = 32). The proof fails
        when the harness allows a lag of K_LOCK + 1.
-       ``make mutants MUTANT_ROWS=M15`` takes about 35 s, of which the seven
-       proofs take 30 s of one core.
+       ``make mutants MUTANT_ROWS=M15`` took 33 s on 8 shared cores, and
+       the seven proofs take about 30 s of one core.
 
 The eqy proofs start first. The proof of M15 is split by eqy into about 200
 partitions, which take their turns from the same job server as the model
