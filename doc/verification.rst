@@ -251,7 +251,8 @@ job server (``MUTANT_JOBS`` wide) in three steps:
    on a model of its own.
 3. Each row runs its test, on the shared model with its own number or on
    its own model. Rows with the status ``equivalent`` are proved instead by
-   eqy against the unmutated tree.
+   the SymbiYosys or eqy configuration that the row names, against the
+   unmutated tree.
 
 A mutant counts as killed only when its test reports a failure, which
 includes the cycle watchdog of the testbench and every assertion. A build
@@ -297,9 +298,8 @@ waived, and the run fails when more are.
        ``make mutants MUTANT_ROWS=M15`` took 33 s on 8 shared cores, and
        the seven proofs take about 30 s of one core.
 
-The eqy proofs start first. The proof of M15 is split by eqy into about 200
-partitions, which take their turns from the same job server as the model
-builds. A model of its own is built after the unmutated model of its lane
+The proofs run first, one SymbiYosys task at a time outside the job
+server, while the models build. A model of its own is built after the unmutated model of its lane
 count and takes from the compiler cache every object that the fault leaves
 unchanged. Verilator includes every class header in every generated file,
 so a fault that changes a class header, such as the delay depth of M20,

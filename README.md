@@ -53,8 +53,8 @@ flow. Software uses the register header `include/trg_cpe_regs.h`.
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`
 (at LANES = 16 and 4), `make coverage`, `make test-unit`, `make formal` and
 `make mutants`. These
-need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with Yices,
-eqy and Python 3. `make synth`, `make pnr` and `make gate` also need the
+need Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with Yices
+and Python 3. `make synth`, `make pnr` and `make gate` also need the
 OpenROAD flow scripts with the ASAP7 platform.
 
 | Target | What it does |
@@ -77,7 +77,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make pnr-final UNIT=name` | Slack at each corner and unrouted nets of an existing routed layout |
 | `make gate` | The top synthesized at LANES = 4: one top-level test replayed from the C model's vectors on the netlist in Verilator, one library per unit (`make gate-test`, on the RTL top with `make gate-test-rtl`) and reset from X in Icarus (`make gate-reset`), not in CI |
 | `make build-256` | The LANES = 256 model (about 70 minutes and 12 GB, not in CI) |
-| `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by eqy (`MUTANT_ROWS` selects rows) |
+| `make mutants` | Deliberate one-line faults of the tested units, each against its test, or proved equivalent by SymbiYosys (`MUTANT_ROWS` selects rows) |
 | `make tables` | Regenerates `rtl/trg_tables_pkg.sv` |
 
 `make pnr` places the block unit by unit at LANES = 16 (trg_bps,
