@@ -74,12 +74,15 @@ DV_TESTS = \
 -include dv/tests_regs.mk dv/tests_modes.mk dv/tests_perf.mk dv/tests_slip.mk dv/tests_reset.mk
 DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES) $(DV_TESTS_PERF) $(DV_TESTS_SLIP) $(DV_TESTS_RESET)
 DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16) $(DV_TESTS_PERF_16) $(DV_TESTS_SLIP_16)
+DV_TESTS_64 = $(DV_TESTS_MODES_64) $(DV_TESTS_PERF_64)
 # The main list runs on the model of DV_LANES, LANES = 16 unless set (see the
 # verification chapter for why not 256). Its labels whose word counts are sized
 # for LANES = 256 run only there, and each has a twin sized for LANES = 16.
+# At LANES = 64 the twins of DV_TESTS_64 join the main list.
 DV_LANES ?= 16
 DV_SIZED_256 = $(DV_SIZED_256_PERF) $(DV_SIZED_256_MODES)
 DV_MAIN = $(if $(filter 256,$(DV_LANES)),$(filter-out $(addsuffix :%,$(DV_BELOW_256)),$(DV_TESTS)),$(filter-out $(addsuffix :%,$(DV_SIZED_256)),$(DV_TESTS)))
+DV_MAIN += $(if $(filter 64,$(DV_LANES)),$(DV_TESTS_64))
 DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))
 
 # Tests that fail today, each named in the README known issues. A listed run

@@ -78,6 +78,18 @@ DV_TESTS_MODES_16 = \
 	freq16_noise_s128:freq_noise:155:+WORDS=48000 \
 	freq16_restart:freq_restart:156:+WORDS=64000
 
+# run on the LANES = 64 model in place of the labels below, with four times
+# their words
+DV_TESTS_MODES_64 = \
+	slip64_noise_16qam:slip_noise:130:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+WORDS=4000 \
+	slip64_noise_block:slip_noise:131:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=4000 \
+	slip64_noise_block_130:slip_noise:130:+FORMAT=1,+SNR=10,+LINEWIDTH=5e6,+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=4000 \
+	slip64_start_quarter:slip_start:134:+TURNS=1,+WORDS=512 \
+	slip64_start_half_s128:slip_start:135:+TURNS=2,+FORMAT=0,+SPACING=128,+OFFSET=77,+WORDS=1024 \
+	slip64_start_three_block:slip_start:136:+TURNS=3,+FORMAT=2,+SLIDING=0,+WINDOW=64,+WORDS=512 \
+	freq64_noise_s128:freq_noise:155:+WORDS=12000 \
+	freq64_restart:freq_restart:156:+WORDS=16000
+
 # word counts sized for LANES = 256, run only on that model; twins above
 DV_SIZED_256_MODES = slip_noise_16qam slip_noise_block slip_start_quarter \
 	slip_start_half_s128 slip_start_three_block freq_noise_s128 freq_restart

@@ -48,6 +48,12 @@ DV_TESTS_PERF_16 = \
 	awgn16_qpsk_pb:awgn:223:+FORMAT=0,+EST=1,+WORDS=3200 \
 	awgn16_qpsk_blind:awgn:226:+FORMAT=0,+EST=2,+PHASES=16,+WORDS=3200
 
+# run on the LANES = 64 model, four times the words of their LANES = 256 labels
+DV_TESTS_PERF_64 = \
+	awgn64_qpsk_pilot:awgn:220:+FORMAT=0,+EST=0,+WORDS=800 \
+	awgn64_qpsk_pb:awgn:223:+FORMAT=0,+EST=1,+WORDS=800 \
+	awgn64_qpsk_blind:awgn:226:+FORMAT=0,+EST=2,+PHASES=16,+WORDS=800
+
 # Word counts sized for LANES = 256: the loop settles over words, and QPSK
 # needs the symbols of 200 full words for a BER figure. These run only on the
 # LANES = 256 model; the QPSK runs have twins above.
