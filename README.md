@@ -132,8 +132,9 @@ Every test label in `dv/known_failures.txt` is named below.
   because the unit (about 12.6 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
-  `awgn_64qam_pilot` at LANES = 256, 16 and 4, `awgn_qpsk_pilot` and
-  `awgn_16qam_pilot` at LANES = 256, `awgn16_qpsk_pilot`) and the RSNR
+  `awgn_64qam_pilot` at LANES = 256, 64, 16 and 4, `awgn_qpsk_pilot` and
+  `awgn_16qam_pilot` at LANES = 256, `awgn64_qpsk_pilot`,
+  `awgn16_qpsk_pilot`) and the RSNR
   target (0.515 dB at LANES = 256),
   because each estimate averages one pilot pair, as the double-precision
   model shows too (`make pilot-noise`).
