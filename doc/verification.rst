@@ -137,7 +137,7 @@ also has the testbench as it stood before the tests ``bps_commit_stream``, ``sli
 ``slip_pb_idle``, ``rotation_sweep_pb`` and ``rotation_sweep_blind`` were
 added and before the throughput tests were given one superframe and the
 latency per step. Those five tests and the longer throughput steps have run
-at LANES = 16 and 4 only.
+at LANES = 64, 16 and 4 only.
 
 ``make test DV_LANES=256`` runs the 90 runs of the main list on it and the 61
 LANES = 16 runs on the LANES = 16 model. All pass except the known issues:
@@ -205,6 +205,52 @@ are checked as well.
      - 23 s, 74 CPU seconds
    * - Whole ``make test DV_LANES=4`` with both models built, four jobs
      - 2 min 41 s, 444 CPU seconds
+
+Model at LANES = 64
+~~~~~~~~~~~~~~~~~~~
+
+LANES = 64 is the smallest lane count at which trg_bps splits a word into
+leading and later groups and at which a word holds two pilot slots (at
+S = 32). ``make test DV_LANES=64 DV_TESTS_16=`` runs the main list on the
+LANES = 64 model together with ``DV_TESTS_64``, the twins of the labels sized
+for LANES = 256 with four times their words. It is not part of CI.
+
+The ``loop_step``, ``loop_ramp`` and ``loop_restart`` tests have no twin at
+LANES = 64. With the word counts of LANES = 256 (``make test DV_LANES=64
+DV_TESTS_16= DV_SIZED_256= DV_SELECT='loop_(step|ramp|restart)'``), ten of
+the eleven miss the 0.2 MHz tolerance. At S = 128 only every second word
+carries a slope error, and the loop takes 12,600 to 15,300 words to acquire a
+step, more than the 10,000 words that each step is given
+(``loop_step_s128_pilot`` passes with 40,000 words a step). At +/-200 MHz the
+offset equals FMAX, so the clamp pulls the mean of the noisy increment inside
+the offset, by 23 to 32 units (0.2 to 0.3 MHz) at S = 32 and 64, and by 29
+units in ``loop_step_s32_pilot`` with 20,000 words a step. Every FREQ read of
+these runs matches the model, so the tolerance, not the block, is sized for
+LANES = 256.
+
+.. list-table:: ``make test DV_LANES=64 DV_TESTS_16=`` on the RTL of this revision
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - 88 runs on the LANES = 64 model (77 of the main list, 11 twins)
+     - 85 pass. ``ber_awgn``, ``awgn_64qam_pilot`` and
+       ``awgn64_qpsk_pilot`` fail as known issues (pilot-only AWGN penalty
+       of 0.51, 0.69 and 0.56 dB). The latency is 36 clocks on every word
+       in every mode.
+   * - Build of the LANES = 64 model, two jobs
+     - 17 min 10 s, 1,305 CPU seconds, 2.88 GB peak. Verilation takes
+       2 min 3 s at the peak and writes 499 C++ files (376 MB), and the
+       compile holds 0.86 GB with both jobs.
+   * - The 88 runs, two jobs
+     - 8 min 47 s, 779 CPU seconds, 0.18 GB a run. The longest are
+       ``seq_wrap`` (239 s) and the two ``freq64`` twins (191 s and
+       171 s).
+   * - ``make coverage DV_LANES=64 DV_TESTS_16=``
+     - Every bin, BPS combination and rotation bin. 99.1 % of the lines
+       (454 of 458) and 96.8 % of the branches (518 of 535) of ``rtl/``.
+
+The build ran on the shared 8-core machine at a load of 11 to 16.
 
 Mutants
 -------
@@ -468,7 +514,7 @@ Test plan
      - 65,536 words and four superframes after the datapath reset in blind
        mode with a 20 MHz offset and 3 % gaps, so the 16-bit sequence number
        wraps under traffic. The 128 words around the wrap must be locked.
-       It runs at LANES = 16 and 4 only, because that many words take too
+       It runs at LANES = 64, 16 and 4 only, because that many words take too
        long on the LANES = 256 model. ``freq16_restart`` also passes the wrap
        twice, in pilot-only mode at LANES = 16.
    * - ``lock_reset``

@@ -61,7 +61,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 |---|---|
 | `make lint` | Verilator `-Wall` at LANES = 16 and 4, slang at 256, 16 and 4 |
 | `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256` or `DV_LANES=4` runs the main list at that size) |
+| `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256`, `DV_LANES=64` or `DV_LANES=4` runs the main list at that size) |
 | `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes; fails on a missed bin or under 90 % |
 | `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 64, 16 and 4 |
 | `make formal` | SymbiYosys proofs at LANES = 4: delay lines, stream order, commit rule |
@@ -92,13 +92,13 @@ The simulation figures at LANES = 256 come from a model of this RTL
 (`make build-256`), built before a declaration in trg_bps_lane was changed
 for synthesis (the verification chapter says why that leaves simulation
 alone). Its testbench predates five directed tests and the longer
-throughput steps, which have run at LANES = 16 and 4 (see known issues).
+throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test`, `make test DV_LANES=4` |
-| Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 16 (135 runs) and LANES = 4 (74 runs) outside the known issues | `make test DV_LANES=256`, `make test`, `make test DV_LANES=4` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 64 (88 runs), LANES = 16 (135 runs) and LANES = 4 (74 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
@@ -120,6 +120,7 @@ throughput steps, which have run at LANES = 16 and 4 (see known issues).
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 17 min on an idle 8-core machine (6,500 CPU seconds, so about 54 min on 2 cores, not measured there); `make test` and `make test-unit` 395 s, `make test DV_LANES=4` 70 s, `make mutants` 561 s | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 701,800-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator); reset: every control output known in all 192 cycles after reset (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
+| LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
 
