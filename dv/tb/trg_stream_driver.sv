@@ -39,6 +39,23 @@ package trg_stream_pkg;
       for (int k = 0; k < DATA_BITS / 32; k++) junk[k*32+:32] = trg_rng_u32(rng);
     endfunction
 
+    function void random_gaps(int percent);
+      gap_kind    = GAP_RANDOM;
+      gap_percent = percent;
+    endfunction
+
+    function void periodic_gaps(int period, int length);
+      gap_kind   = GAP_PERIODIC;
+      gap_period = period;
+      gap_length = length;
+    endfunction
+
+    function void long_gaps(int percent, int longest);
+      gap_kind     = GAP_LONG;
+      gap_percent  = percent;
+      long_gap_max = longest;
+    endfunction
+
     function bit want_word();
       if (!running) return 1'b0;
       if (gap_left > 0) begin

@@ -234,19 +234,13 @@ package trg_tests_modes_pkg;
       trg_channel_set_phase(channel, 1e6, 10e6, 0.4);
       note_mode();
       start_modes();
-      stream.gap_kind = GAP_PERIODIC;
-      stream.gap_period = 1;
-      stream.gap_length = 1;
+      stream.periodic_gaps(1, 1);
       run_words(scale / 4);
-      stream.gap_period = 3;
-      stream.gap_length = 2;
+      stream.periodic_gaps(3, 2);
       run_words(scale / 4);
-      stream.gap_kind = GAP_RANDOM;
-      stream.gap_percent = 30;
+      stream.random_gaps(30);
       run_words(scale / 4);
-      stream.gap_kind = GAP_LONG;
-      stream.gap_percent = 5;
-      stream.long_gap_max = 2 * latency;
+      stream.long_gaps(5, 2 * latency);
       run_words(scale / 4);
       stream.gap_kind = GAP_NONE;
       drain();
@@ -299,10 +293,7 @@ package trg_tests_modes_pkg;
       trg_channel_set_phase(channel, 1e6, 20e6, 0.1 * trg_rng_below(setup, 63));
       trg_channel_set_noise(channel, 19.0);
       start_modes();
-      if (gap_percent > 0) begin
-        stream.gap_kind = GAP_RANDOM;
-        stream.gap_percent = gap_percent;
-      end
+      if (gap_percent > 0) stream.random_gaps(gap_percent);
       run_words(sf_words + 3);
 
       foreach (order[k]) order[k] = k;

@@ -73,8 +73,7 @@ package trg_tests_reset_pkg;
       trg_channel_set_phase(channel, 100e3, 2e6, 0.5);
       trg_channel_set_noise(channel, 24.0);
       start_modes();
-      stream.gap_kind = GAP_RANDOM;
-      stream.gap_percent = 20;
+      stream.random_gaps(20);
 
       for (int k = 0; k < 12; k++) begin
         run_words(latency + trg_rng_below(setup, 2 * sf_words));
@@ -224,8 +223,7 @@ package trg_tests_reset_pkg;
       trg_channel_set_phase(channel, 100e3, 20e6, 0.0);
       trg_channel_set_noise(channel, 22.0);
       start_modes();
-      stream.gap_kind = GAP_RANDOM;
-      stream.gap_percent = 3;
+      stream.random_gaps(3);
       run_words(total);
       drain();
       notes.push_back($sformatf("%0d words after the reset, %0d of %0d around the wrap locked",

@@ -87,10 +87,7 @@ package trg_tests_slip_pkg;
       note_mode($sformatf(", floor %0d, LOCK %h, %0.0f dB, %0.1f MHz linewidth, %0.1f MHz offset, superframe %0d words",
                           floor_value, lock_value, snr, linewidth / 1e6, offset_hz / 1e6, sf_words));
       start_modes(lock_value, floor_value);
-      if (trg_rng_below(setup, 2) != 0) begin
-        stream.gap_kind = GAP_RANDOM;
-        stream.gap_percent = 3;
-      end
+      if (trg_rng_below(setup, 2) != 0) stream.random_gaps(3);
       status_polling = 1'b1;
       next_step = stream.words + 1024 / lanes + 1;
       while (stream.words < scale) begin
