@@ -61,14 +61,8 @@ module tb_top;
   end
 
   initial begin
-    trg_slip_test slip_test;
-    trg_slip_edge_test edge_test;
-    trg_figure_test perf_test;
-    trg_lock_test lock_test;
-    trg_commit_test commit_test;
-    trg_reset_test reset_test;
-    string   name;
-    int      seed;
+    string name;
+    int    seed;
     bus.rst_n    = 1'b0;
     bus.presetn  = 1'b0;
     bus.in_valid = 1'b0;
@@ -81,25 +75,11 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "format";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("RUN %s seed %0d lanes %0d latency %0d", name, seed, LANES, LATENCY);
-    if (trg_slip_edge_test::handles(name)) begin
-      edge_test = new(bus, LANES, LATENCY, name, seed);
-      test = edge_test;
-    end else if (trg_slip_test::handles(name)) begin
-      slip_test = new(bus, LANES, LATENCY, name, seed);
-      test = slip_test;
-    end else if (trg_commit_test::handles(name)) begin
-      commit_test = new(bus, LANES, LATENCY, name, seed);
-      test = commit_test;
-    end else if (trg_reset_test::handles(name)) begin
-      reset_test = new(bus, LANES, LATENCY, name, seed);
-      test = reset_test;
-    end else if (trg_lock_test::handles(name)) begin
-      lock_test = new(bus, LANES, LATENCY, name, seed);
-      test = lock_test;
-    end else begin
-      perf_test = new(bus, LANES, LATENCY, name, seed);
-      test = perf_test;
-    end
+    if (trg_slip_test::handles(name)) test = trg_slip_test::new(bus, LANES, LATENCY, name, seed);
+    else if (trg_commit_test::handles(name)) test = trg_commit_test::new(bus, LANES, LATENCY, name, seed);
+    else if (trg_reset_test::handles(name)) test = trg_reset_test::new(bus, LANES, LATENCY, name, seed);
+    else if (trg_lock_test::handles(name)) test = trg_lock_test::new(bus, LANES, LATENCY, name, seed);
+    else test = trg_figure_test::new(bus, LANES, LATENCY, name, seed);
     test.run();
     $finish;
   end

@@ -19,7 +19,7 @@ package trg_tests_slip_pkg;
 
     static function bit handles(string name);
       return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew",
-                          "slip_idle"};
+                          "slip_idle", "slip_step_edge"};
     endfunction
 
     task commit_floor(int value);
@@ -353,48 +353,6 @@ package trg_tests_slip_pkg;
       check_awgn(0, format, snr, 0.5, 1'b0, $sformatf("est %0d %s", est_mode, joint ? "joint" : "per pol"));
     endtask
 
-    virtual task run_extra(output bit known);
-      known = 1'b1;
-      case (name)
-        "slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge": begin
-          fork
-            watch_ports();
-            poll_status();
-          join_none
-          budget = 100 * longint'(scale) + 100000;
-          case (name)
-            "slip_random": test_slip_random();
-            "slip_counted": test_slip_counted();
-            "slip_floor_words": test_slip_floor_words();
-            default: test_slip_floor_edge();
-          endcase
-        end
-        "pol_skew": begin
-          budget = 100 * longint'(scale) + 100000;
-          test_pol_skew();
-        end
-        "slip_idle": begin
-          fork
-            watch_ports();
-            poll_status();
-          join_none
-          test_slip_idle();
-        end
-        default: super.run_extra(known);
-      endcase
-    endtask
-  endclass
-
-  // fine phase steps of exactly pi/4, which are no quarter turn
-  class trg_slip_edge_test extends trg_slip_test;
-    function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
-      super.new(vif, lanes, latency, name, seed);
-    endfunction
-
-    static function bit handles(string name);
-      return name == "slip_step_edge";
-    endfunction
-
     // Blind QPSK without noise and with the loop off, the carrier taking
     // -pi/8 and +pi/8 in turn. Each step lies on a block boundary halfway
     // between two pilots, so the block decision moves by exactly pi/4, up at
@@ -430,16 +388,41 @@ package trg_tests_slip_pkg;
     endtask
 
     virtual task run_extra(output bit known);
-      if (name != "slip_step_edge") begin
-        super.run_extra(known);
-        return;
-      end
       known = 1'b1;
-      fork
-        watch_ports();
-      join_none
-      budget = 100 * longint'(scale) + 100000;
-      test_slip_step_edge();
+      case (name)
+        "slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge": begin
+          fork
+            watch_ports();
+            poll_status();
+          join_none
+          budget = 100 * longint'(scale) + 100000;
+          case (name)
+            "slip_random": test_slip_random();
+            "slip_counted": test_slip_counted();
+            "slip_floor_words": test_slip_floor_words();
+            default: test_slip_floor_edge();
+          endcase
+        end
+        "pol_skew": begin
+          budget = 100 * longint'(scale) + 100000;
+          test_pol_skew();
+        end
+        "slip_idle": begin
+          fork
+            watch_ports();
+            poll_status();
+          join_none
+          test_slip_idle();
+        end
+        "slip_step_edge": begin
+          fork
+            watch_ports();
+          join_none
+          budget = 100 * longint'(scale) + 100000;
+          test_slip_step_edge();
+        end
+        default: super.run_extra(known);
+      endcase
     endtask
   endclass
 
