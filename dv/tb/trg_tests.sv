@@ -324,18 +324,24 @@ package trg_tests_pkg;
       check_ber_zero();
     endtask
 
-    // a datapath reset loads the defaults into the active set and leaves a
-    // half-written shadow set and a pending commit alone
-    task test_reset_datapath();
-      bit [31:0] data;
+    // traffic past the first superframe, then the register port quiet and
+    // the next superframe start held back
+    task traffic_before_reset();
       trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
       trg_channel_set_noise(channel, 24.0);
       start();
       run_words(sf_words + 5);
-
-      // half-written set, then the reset, then a read in the first cycle after
       quiet_register_port();
       stream.hold_sof = 1'b1;
+    endtask
+
+    // a datapath reset loads the defaults into the active set and leaves a
+    // half-written shadow set and a pending commit alone
+    task test_reset_datapath();
+      bit [31:0] data;
+      traffic_before_reset();
+
+      // half-written set, then the reset, then a read in the first cycle after
       spacing = 64;
       offset = 5;
       taps = 32'hb400_0000;
@@ -378,14 +384,9 @@ package trg_tests_pkg;
 
     task test_reset_register();
       bit [31:0] data;
-      trg_channel_set_phase(channel, 100e3, 0.0, 0.0);
-      trg_channel_set_noise(channel, 24.0);
-      start();
-      run_words(sf_words + 5);
+      traffic_before_reset();
 
       // reset with a pending commit, an access in the first cycle after
-      quiet_register_port();
-      stream.hold_sof = 1'b1;
       reg_write(REG_SEED_Y, 32'h0bad_5eed);
       reg_write(REG_CTRL, 32'h1, 4'h1);
       vif.presetn <= 1'b0;
