@@ -193,6 +193,32 @@ package trg_tests_regs_pkg;
       do settle(); while (!(vif.in_valid && vif.in_sof));
     endtask
 
+    // the chosen resets asserted from the next edge for length edges
+    task pulse_resets(bit datapath, bit registers, int length);
+      settle();
+      if (datapath) vif.rst_n = 1'b0;
+      if (registers) vif.presetn = 1'b0;
+      repeat (length) settle();
+      if (datapath) vif.rst_n = 1'b1;
+      if (registers) vif.presetn = 1'b1;
+    endtask
+
+    // a write in its access phase when one reset is asserted, the reset
+    // released an edge after the write ends
+    task write_under_reset(bit datapath, string reg_name, bit [31:0] data);
+      fork
+        write_named(reg_name, data);
+        begin
+          settle();
+          if (datapath) vif.rst_n = 1'b0;
+          else vif.presetn = 1'b0;
+        end
+      join
+      settle();
+      if (datapath) vif.rst_n = 1'b1;
+      else vif.presetn = 1'b1;
+    endtask
+
     task watch();
       forever begin
         @(negedge vif.clk);
@@ -391,7 +417,6 @@ package trg_tests_regs_pkg;
     // in the first cycle after each
     task test_resets();
       bit [31:0] status;
-      int        length;
       trg_channel_set_phase(channel, 100e3, 1e6, 0.0);
       trg_channel_set_noise(channel, 26.0);
       start();
@@ -400,11 +425,7 @@ package trg_tests_regs_pkg;
       // datapath reset alone; FRAMED is clear right after it
       quiet_register_port();
       stream.hold_sof = 1'b1;
-      length = 1 + trg_rng_below(setup, 3);
-      settle();
-      vif.rst_n = 1'b0;
-      repeat (length) settle();
-      vif.rst_n = 1'b1;
+      pulse_resets(1'b1, 1'b0, 1 + trg_rng_below(setup, 3));
       read_named("STATUS", status);
       if (field("STATUS_FRAMED", status) != 0) fail($sformatf("STATUS %h right after rst_n", status));
       write_named("SEED_Y", seed_y);
@@ -417,10 +438,7 @@ package trg_tests_regs_pkg;
 
       // register file reset alone; the datapath keeps its active set
       quiet_register_port();
-      settle();
-      vif.presetn = 1'b0;
-      repeat (1 + trg_rng_below(setup, 3)) settle();
-      vif.presetn = 1'b1;
+      pulse_resets(1'b0, 1'b1, 1 + trg_rng_below(setup, 3));
       expect_named("MODE", default_value("MODE"), "first access after presetn");
       expect_named("SEED_X", default_value("SEED_X"), "after presetn");
       tables_written();
@@ -438,12 +456,7 @@ package trg_tests_regs_pkg;
       taps = 32'h8020_0003;
       reg_write(REG_MODE, mode_word());
       reg_write(REG_LFSR_TAPS, taps);
-      settle();
-      vif.rst_n   = 1'b0;
-      vif.presetn = 1'b0;
-      settle();
-      vif.rst_n   = 1'b1;
-      vif.presetn = 1'b1;
+      pulse_resets(1'b1, 1'b1, 1);
       expect_named("LFSR_TAPS", default_value("LFSR_TAPS"), "first access after both resets");
       expect_pending(1'b0, "after both resets");
       tables_written();
@@ -495,15 +508,7 @@ package trg_tests_regs_pkg;
 
       // a write under way when rst_n is asserted completes normally
       stream.hold_sof = 1'b1;
-      fork
-        write_named("SEED_Y", 32'h0000_5a5a);
-        begin
-          settle();
-          vif.rst_n = 1'b0;
-        end
-      join
-      settle();
-      vif.rst_n = 1'b1;
+      write_under_reset(1'b1, "SEED_Y", 32'h0000_5a5a);
       expect_named("SEED_Y", 32'h0000_5a5a, "write across rst_n");
       seed_y = 32'h0000_5a5a;
       commit_set();
@@ -783,15 +788,7 @@ package trg_tests_regs_pkg;
       if (second[5] != 0) fail($sformatf("SUPERFRAMES %0d after CLEAR at a count", second[5]));
 
       // presetn wins over a write in its access phase
-      fork
-        write_named("SLIP", 32'h0000_0123);
-        begin
-          settle();
-          vif.presetn = 1'b0;
-        end
-      join
-      settle();
-      vif.presetn = 1'b1;
+      write_under_reset(1'b0, "SLIP", 32'h0000_0123);
       expect_named("SLIP", default_value("SLIP"), "write under presetn");
       tables_written();
       commit_set();
@@ -837,10 +834,7 @@ package trg_tests_regs_pkg;
       // reset values after presetn, with the stream stopped so that no lock
       // window closes and loads the power registers again
       drain();
-      settle();
-      vif.presetn = 1'b0;
-      repeat (3) settle();
-      vif.presetn = 1'b1;
+      pulse_resets(1'b0, 1'b1, 3);
       foreach (writable[r]) begin
         name = writable[r];
         expect_named(name, default_value(name), "reset value");
