@@ -191,6 +191,11 @@ package trg_tests_modes_pkg;
       return count;
     endfunction
 
+    function void note_counts(string what, bit [31:0] earlier[6], bit [31:0] later[6]);
+      notes.push_back($sformatf("%s: slips %0d %0d, corrected %0d %0d", what, later[0] - earlier[0],
+                                later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3]));
+    endfunction
+
     function void note_channel(int point, string what);
       notes.push_back($sformatf(
           "%s: %0.0f bits, %0.0f errors, %0d and %0d slip flags, %0.0f turned segments, %0.0f outlived pilots, longest %0.0f, %0.0f bad pilots received",
@@ -199,6 +204,14 @@ package trg_tests_modes_pkg;
           trg_channel_outlived(channel, point), trg_channel_longest(channel, point),
           trg_channel_bad_pilots(channel, point)));
     endfunction
+
+    // no turn may outlive a pilot once locked
+    task drain_after_lock();
+      drain();
+      note_channel(1, "after lock");
+      if (trg_channel_outlived(channel, 1) != 0)
+        fail($sformatf("%0.0f pilots outlived by a turn", trg_channel_outlived(channel, 1)));
+    endtask
 
     // estimation modes
 
@@ -436,9 +449,8 @@ package trg_tests_modes_pkg;
         clocks(latency + 8);
         read_counters(later);
         reading = 1'b1;
-        notes.push_back($sformatf("step %0.3f rad at symbol %0d, pilot in word %0d: slips %0d %0d, corrected %0d %0d",
-                                  steps[k], step, flagged, later[0] - earlier[0], later[1] - earlier[1],
-                                  later[2] - earlier[2], later[3] - earlier[3]));
+        note_counts($sformatf("step %0.3f rad at symbol %0d, pilot in word %0d", steps[k], step, flagged), earlier,
+                    later);
         // every symbol from the step up to its pilot is corrected; the
         // averaging window moves the decision by a few symbols
         expected = pilot_from(step) - step + 1;
@@ -459,10 +471,7 @@ package trg_tests_modes_pkg;
         end
         run_words(2 * sf_words);
       end
-      drain();
-      note_channel(1, "after lock");
-      if (trg_channel_outlived(channel, 1) != 0)
-        fail($sformatf("%0.0f pilots outlived by a turn", trg_channel_outlived(channel, 1)));
+      drain_after_lock();
     endtask
 
     // constellation turned by whole quarter turns from the first symbol, no
@@ -522,9 +531,7 @@ package trg_tests_modes_pkg;
       read_counters(later);
       reading = 1'b1;
       run_words(2 * sf_words);
-      notes.push_back($sformatf("step at symbol %0d, pilot in word %0d: slips %0d %0d, corrected %0d %0d", step, word,
-                                later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2],
-                                later[3] - earlier[3]));
+      note_counts($sformatf("step at symbol %0d, pilot in word %0d", step, word), earlier, later);
       for (int p = 0; p < 2; p++) begin
         if (slips_between(p, word, word) != 1) fail($sformatf("pol %0d: no slip flag on word %0d", p, word));
         if (slips_between(p, word + 1, word + 1) != 0)
@@ -536,10 +543,7 @@ package trg_tests_modes_pkg;
           fail($sformatf("pol %0d: %0d symbols corrected, 119 lie between the step and its pilot", p,
                          later[2+p] - earlier[2+p]));
       end
-      drain();
-      note_channel(1, "after lock");
-      if (trg_channel_outlived(channel, 1) != 0)
-        fail($sformatf("%0.0f pilots outlived by a turn", trg_channel_outlived(channel, 1)));
+      drain_after_lock();
     endtask
 
     // lone pilots turned by a quarter turn in the channel, at low SNR
