@@ -257,7 +257,7 @@ struct trg_word *trg_word_at(const struct trg_core *core, int64_t index);
 struct trg_sym *trg_sym_at(const struct trg_core *core, int64_t g);
 void trg_cfg_decode(const struct trg_regs *regs, struct trg_cfg *cfg);
 void trg_regs_default(struct trg_regs *regs);
-int64_t trg_visible_limit(const struct trg_core *core, int64_t word, int ahead);
+int64_t trg_visible_limit(const struct trg_core *core, int64_t word, int64_t ahead);
 int trg_sees(const struct trg_core *core, int64_t from, int64_t to);
 struct trg_word *trg_frame_word(struct trg_core *core, int sof, const uint32_t *in_data,
                                 int commit);

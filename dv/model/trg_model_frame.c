@@ -80,7 +80,7 @@ struct trg_sym *trg_sym_at(const struct trg_core *core, int64_t g)
 
 /* last word visible from word within ahead words, or -1 while a cut flag in
  * between is still unknown. Past the returned word nothing is needed. */
-int64_t trg_visible_limit(const struct trg_core *core, int64_t word, int ahead)
+int64_t trg_visible_limit(const struct trg_core *core, int64_t word, int64_t ahead)
 {
     for (int64_t c = word; c < word + ahead; c++) {
         if (c >= core->next_index)
@@ -99,16 +99,8 @@ int trg_sees(const struct trg_core *core, int64_t from, int64_t to)
 {
     if (to <= from)
         return trg_word_at(core, to)->seg_first == trg_word_at(core, from)->seg_first;
-    for (int64_t c = from; c < to; c++) {
-        if (c >= core->next_index)
-            return -1;
-        int cut = trg_word_at(core, c)->cut_after;
-        if (cut < 0)
-            return -1;
-        if (cut)
-            return 0;
-    }
-    return 1;
+    int64_t limit = trg_visible_limit(core, from, to - from);
+    return limit < 0 ? -1 : limit == to;
 }
 
 static int lfsr_step(uint32_t *state, uint32_t taps)
