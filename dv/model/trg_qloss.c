@@ -125,6 +125,16 @@ static int point_of(const struct path *path, long index)
     return -1;
 }
 
+/* measuring point of a framed output word, -1 where it counts for none */
+static int word_point(const struct path *path, long index)
+{
+    const struct trg_word *word = trg_word_at(path->model, index);
+
+    if (!word->framed || word->index != index)
+        return -1;
+    return point_of(path, index);
+}
+
 /* angle from the input symbol to the coarse symbol, none where either is zero */
 static int coarse_angle(const struct trg_sym *sym, int p, double *angle)
 {
@@ -140,15 +150,12 @@ static int coarse_angle(const struct trg_sym *sym, int p, double *angle)
 /* The phase applied by the coarse derotation is read back as the angle
  * between the input and the coarse symbol, and compared with the carrier
  * phase of the channel. In pilot-only mode it is the whole correction. */
-static void add_phase_errors(struct path *path, long index)
+static void add_phase_errors(struct path *path, long index, int point)
 {
     const struct trg_core *core = path->model;
     const struct trg_word *word = trg_word_at(core, index);
     const struct run *run = path->run;
-    int point = point_of(path, index);
 
-    if (point < 0 || !word->framed || word->index != index)
-        return;
     for (int i = 0; i < run->lanes; i++) {
         const struct trg_sym *sym = trg_sym_at(core, index * run->lanes + i);
         if (sym->pilot)
@@ -169,15 +176,11 @@ static void add_phase_errors(struct path *path, long index)
 /* With the search on and phase noise off, the whole derotation is the coarse
  * phase, the test angle and the quadrant. A symbol more than pi/4 off the carrier lies in the
  * wrong quadrant, so it is counted apart and left out of the square. */
-static void add_search_errors(struct path *path, long index)
+static void add_search_errors(struct path *path, long index, int point)
 {
     const struct trg_core *core = path->model;
     const struct trg_word *word = trg_word_at(core, index);
     const struct run *run = path->run;
-    int point = point_of(path, index);
-
-    if (point < 0 || !word->framed || word->index != index)
-        return;
     struct search_stats *stats = &path->search[point];
     stats->slips += word->slip_events[0] + word->slip_events[1];
     stats->corrected += word->corrected[0] + word->corrected[1];
@@ -221,10 +224,11 @@ static void drain(struct path *path)
             fprintf(stderr, "trg_qloss: output word %ld no longer held\n", path->received);
             exit(1);
         }
-        if (path->phase)
-            add_phase_errors(path, path->received);
-        else if (path->run->linewidth == 0)
-            add_search_errors(path, path->received);
+        int point = word_point(path, path->received);
+        if (point >= 0 && path->phase)
+            add_phase_errors(path, path->received, point);
+        else if (point >= 0 && path->run->linewidth == 0)
+            add_search_errors(path, path->received, point);
         path->received++;
     }
 }
