@@ -94,12 +94,18 @@ DV_SELECT ?= .
 $(BUILD)/c/libdvc.a: $(call dv_objects,$(DV_C))
 	rm -f $@ && ar rcs $@ $^
 
-$(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f) $(DV_COVERAGE_FILES)
+# verilate top module $(1) with the sources and options $(2) into the folder
+# of the target and compile it there, with one build log for both steps
+define dv_build
 	@mkdir -p $(@D)
 	@rm -f $@
-	$(DV_VERILATOR) $(DV_COVERAGE) --top-module tb_top -GLANES=$* --Mdir $(@D) -o Vtb $(DV_RTL) $(DV_TB) \
-		$(abspath $<) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-	+$(DV_COMPILE) -C $(@D) -f Vtb_top.mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(DV_VERILATOR) --top-module $(1) --Mdir $(@D) -o Vtb $(2) > $(@D)/build.log 2>&1 || \
+		(tail -40 $(@D)/build.log; exit 1)
+	+$(DV_COMPILE) -C $(@D) -f V$(1).mk >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+endef
+
+$(BUILD)/l%/Vtb: $(BUILD)/c/libdvc.a $(DV_TB) $(wildcard rtl/*.sv rtl/*.f) $(DV_COVERAGE_FILES)
+	$(call dv_build,tb_top,$(DV_COVERAGE) -GLANES=$* $(DV_RTL) $(DV_TB) $(abspath $<))
 
 build-256: $(BUILD)/l256/Vtb
 build-16: $(BUILD)/l16/Vtb

@@ -45,16 +45,14 @@ UNIT_RUNS = \
 $(BUILD)/c/libunit.a: $(call dv_objects,$(UNIT_C))
 	rm -f $@ && ar rcs $@ $^
 
+# a model folder is named bench_lanes
+unit_bench = $(word 1,$(subst _, ,$(1)))
+unit_args = -GLANES=$(word 2,$(subst _, ,$(1))) -f rtl/trg_top.f $(UNIT_SV) \
+	dv/unit/$(call unit_bench,$(1))/tb_$(call unit_bench,$(1)).sv
+
 $(UNIT_BUILD)/%/Vtb: $(BUILD)/c/libunit.a $(UNIT_SV) $(wildcard dv/unit/*/tb_*.sv) \
 		$(wildcard rtl/*.sv rtl/*.f)
-	@mkdir -p $(@D)
-	@rm -f $@
-	bench=$$(echo $* | cut -d_ -f1); lanes=$$(echo $* | cut -d_ -f2); \
-	$(DV_VERILATOR) --top-module tb_$$bench -GLANES=$$lanes --Mdir $(@D) -o Vtb -f rtl/trg_top.f \
-		$(UNIT_SV) dv/unit/$$bench/tb_$$bench.sv $(abspath $<) \
-		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
-	+$(DV_COMPILE) -C $(@D) -f Vtb_$(firstword $(subst _, ,$*)).mk >> $(@D)/build.log 2>&1 || \
-		(tail -40 $(@D)/build.log; exit 1)
+	$(call dv_build,tb_$(call unit_bench,$*),$(call unit_args,$*) $(abspath $<))
 
 UNIT_MODELS = $(sort $(foreach r,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(r)))_$(word 2,$(subst :, ,$(r)))/Vtb))
 unit_run = $(word 1,$(1))$(word 2,$(1))_$(word 3,$(1))_$(word 4,$(1)) \
