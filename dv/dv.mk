@@ -71,7 +71,7 @@ DV_TESTS = \
 	rotation_table:rotation_table:18: \
 	ber_awgn:ber_awgn:19:+WORDS=2000
 
--include dv/tests_regs.mk dv/tests_modes.mk dv/tests_perf.mk dv/tests_slip.mk dv/tests_reset.mk
+-include dv/tests_regs.mk dv/tests_modes.mk dv/tests_perf.mk dv/tests_slip.mk dv/tests_reset.mk dv/tests_spec.mk
 DV_TESTS += $(DV_TESTS_REGS) $(DV_TESTS_MODES) $(DV_TESTS_PERF) $(DV_TESTS_SLIP) $(DV_TESTS_RESET)
 DV_TESTS_16 = $(DV_TESTS_REGS_16) $(DV_TESTS_MODES_16) $(DV_TESTS_PERF_16) $(DV_TESTS_SLIP_16)
 # The main list runs on the model of DV_LANES, LANES = 16 unless set (see the

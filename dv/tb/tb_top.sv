@@ -9,6 +9,7 @@ module tb_top;
   import trg_tests_lock_pkg::*;
   import trg_tests_commit_pkg::*;
   import trg_tests_reset_pkg::*;
+  import trg_tests_spec_pkg::*;
 
   parameter int LANES = 256;
 
@@ -67,6 +68,7 @@ module tb_top;
     trg_lock_test lock_test;
     trg_commit_test commit_test;
     trg_reset_test reset_test;
+    trg_spec_test spec_test;
     string   name;
     int      seed;
     bus.rst_n    = 1'b0;
@@ -93,6 +95,9 @@ module tb_top;
     end else if (trg_reset_test::handles(name)) begin
       reset_test = new(bus, LANES, LATENCY, name, seed);
       test = reset_test;
+    end else if (trg_spec_test::handles(name)) begin
+      spec_test = new(bus, LANES, LATENCY, name, seed);
+      test = spec_test;
     end else if (trg_lock_test::handles(name)) begin
       lock_test = new(bus, LANES, LATENCY, name, seed);
       test = lock_test;

@@ -1,0 +1,868 @@
+package trg_tests_spec_pkg;
+  import trg_dpi_pkg::*;
+  import trg_tests_pkg::*;
+  import trg_tests_regs_pkg::*;
+  import trg_tests_modes_pkg::*;
+  import trg_stream_pkg::*;
+  import trg_tests_perf_pkg::K_FO;
+
+  localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
+  localparam bit [31:0] DEFAULT_SEED_X = 32'h0000_0001;
+  localparam bit [31:0] DEFAULT_SEED_Y = 32'h0000_ace1;
+  localparam int TABLES_BUSY = 20;
+
+  // what the block sampled at one edge
+  typedef struct {
+    longint    index;
+    bit        rst_n;
+    bit        presetn;
+    bit        sof;
+    bit        done;
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] wdata;
+    bit [3:0]  strb;
+  } sampled_t;
+
+  class trg_spec_test extends trg_mode_test;
+    // last edge that restarted the jump engine, and what the last edges held
+    longint   trigger_edge = -100;
+    sampled_t history[$];
+    longint   sof_edges[$];
+
+    // active framing, as the channel must follow it
+    int        active_offset;
+    bit [31:0] active_seed_x = DEFAULT_SEED_X;
+
+    function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
+      super.new(vif, lanes, latency, name, seed);
+    endfunction
+
+    static function bit handles(string name);
+      return name inside {"spec_reset_defaults", "spec_presetn_keep", "spec_tables_edge",
+                          "spec_commit_meet", "spec_apb_strobes", "spec_apb_sequences", "spec_lock_reserved",
+                          "spec_format_reserved", "spec_freq_limit"};
+    endfunction
+
+    // edges
+
+    // Shortly after a falling edge the monitor has counted the coming rising
+    // edge, and the inputs still hold what that edge samples.
+    task watch_edges();
+      sampled_t s;
+      forever begin
+        @(negedge vif.clk);
+        #0.1;
+        s.index   = vif.cycle - 1;
+        s.rst_n   = vif.rst_n === 1'b1;
+        s.presetn = vif.presetn === 1'b1;
+        s.sof     = s.rst_n && vif.in_valid === 1'b1 && vif.in_sof === 1'b1;
+        s.done    = vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1;
+        s.write   = s.done && vif.pwrite === 1'b1;
+        s.addr    = {vif.paddr[11:2], 2'b00};
+        s.wdata   = vif.pwdata;
+        s.strb    = vif.pstrb;
+        if (s.sof) sof_edges.push_back(s.index);
+        if (!s.rst_n || !s.presetn ||
+            (s.write && s.presetn && (s.addr == REG_MODE || s.addr == REG_LFSR_TAPS)))
+          trigger_edge = s.index;
+        history.push_front(s);
+        if (history.size() > 64) void'(history.pop_back());
+      end
+    endtask
+
+    // after settle(), the edge that samples what is driven now
+    function longint next_edge();
+      return vif.cycle;
+    endfunction
+
+    function sampled_t sampled_at(longint index);
+      foreach (history[k]) if (history[k].index == index) return history[k];
+      fail($sformatf("edge %0d is not in the history", index));
+      return history[0];
+    endfunction
+
+    function bit model_pending();
+      return trg_model_read(model, int'(REG_CTRL)) & 32'h1;
+    endfunction
+
+    // words driven here edge by edge, the stream driver stopped
+
+    task drive_word();
+      data_t  data;
+      pilot_t pilot;
+      int     sof;
+      int     index;
+      settle();
+      index = trg_channel_next(channel, data, sof, pilot);
+      vif.in_valid = 1'b1;
+      vif.in_sof   = sof[0];
+      vif.in_data  = data;
+      vif.in_index = index;
+    endtask
+
+    task drive_idle();
+      settle();
+      vif.in_valid = 1'b0;
+      vif.in_sof   = trg_rng_below(rng, 2) != 0;
+      vif.in_data  = '0;
+      vif.in_index = -1;
+    endtask
+
+    // every word up to the channel's next superframe start, which is left unsent
+    task drive_to_sof();
+      while (trg_channel_peek_sof(channel) == 0) drive_word();
+    endtask
+
+    function void frame(int frame_offset, bit [31:0] frame_seed_x);
+      trg_channel_set_frame(channel, 1, format, spacing, frame_offset, taps, frame_seed_x, seed_y,
+                            sf_words);
+    endfunction
+
+    // the stimulus of the caller meets the edge that accepts the channel's
+    // next superframe start; returns just after the drivers of that edge
+    task sof_edge_begin();
+      hold_at_sof();
+      stream.hold_sof = 1'b0;
+      settle();
+      if (!(vif.in_valid === 1'b1 && vif.in_sof === 1'b1)) fail("no superframe start on the bus");
+    endtask
+
+    // tests
+
+    // A datapath reset loads the defaults into the active set and the jump
+    // tables. The set in force before it differs from the defaults in every
+    // register, and no commit follows, so the words after the next
+    // superframe start must be framed and estimated with the defaults.
+    task test_reset_defaults();
+      bit [31:0] value;
+      longint    first_word;
+      format   = FORMAT_QPSK;
+      est_mode = EST_BLIND;
+      spacing  = 64;
+      offset   = 21;
+      pol_avg  = 1'b0;
+      taps     = 32'h8020_0003;
+      seed_x   = trg_rng_u32(setup) | 1;
+      seed_y   = trg_rng_u32(setup) | 2;
+      set_bps(8, 1'b0, 16, 1'b0);
+      loop_enable = 1'b0;
+      gain_p = 3;
+      gain_i = 8;
+      loop_init = increment_of(30e6);
+      sf_words = words_at_16(16);
+      trg_channel_set_phase(channel, 0.0, 0.0, 0.3);
+      note_mode(", LOOP_INIT 30 MHz with the loop off");
+      start_modes(32'h0001_0123, 77);
+      run_words(3 * sf_words);
+
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      settle();
+      vif.rst_n = 1'b0;
+      repeat (2) settle();
+      vif.rst_n = 1'b1;
+      reg_read(REG_FREQ, value);
+      if (value != 0) fail($sformatf("FREQ %h in the first cycle after rst_n", value));
+
+      // the shadow set is kept and differs from the active defaults
+      expect_named("MODE", mode_word(), "shadow MODE after rst_n");
+      expect_named("LOOP_INIT", 32'(loop_init) & 32'h00ff_ffff, "shadow LOOP_INIT after rst_n");
+      expect_pending(1'b0, "after rst_n");
+      tables_written();
+      format   = FORMAT_16QAM;
+      spacing  = 32;
+      taps     = DEFAULT_TAPS;
+      trg_channel_set_frame(channel, 1, FORMAT_16QAM, 32, 0, DEFAULT_TAPS, DEFAULT_SEED_X, DEFAULT_SEED_Y,
+                            sf_words);
+      trg_channel_set_point(channel, 1, 2 * sf_words);
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      run_words(6 * sf_words);
+      reg_read(REG_FREQ, value);
+      notes.push_back($sformatf("FREQ %0d after the reset, LOOP_INIT %0d before it", signed'(value),
+                                loop_init));
+
+      // The sequence number restarts with rst_n, so a commit on the first
+      // word after a reset holds the increment at 0 for K_FO words before
+      // LOOP_INIT takes over.
+      quiet_register_port();
+      trg_channel_set_point(channel, 2, 0);
+      est_mode = EST_BPS;
+      offset   = 0;
+      pol_avg  = 1'b1;
+      seed_x   = DEFAULT_SEED_X;
+      seed_y   = DEFAULT_SEED_Y;
+      stream.hold_sof = 1'b1;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_BPS, default_value("BPS"));
+      reg_write(REG_LFSR_TAPS, taps);
+      reg_write(REG_SEED_X, seed_x);
+      reg_write(REG_SEED_Y, seed_y);
+      hold_at_sof();
+      stream.running = 1'b0;
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      settle();
+      vif.rst_n = 1'b0;
+      settle();
+      vif.rst_n = 1'b1;
+      tables_written();
+      do settle(); while (vif.cycle < stream.hold_sof_until);
+      if (trg_channel_peek_sof(channel) == 0) fail("the channel is not at a superframe start");
+      stream.hold_sof = 1'b0;
+      stream.running = 1'b1;
+      first_word = stream.words;
+      for (int w = 0; w < 2 * K_FO; w++) begin
+        reg_read(REG_FREQ, value);
+        if (trg_model_read(model, int'(REG_FREQ)) != 0) break;
+      end
+      notes.push_back($sformatf("FREQ left 0 after %0d words sent from the reset", stream.words - first_word));
+      if (trg_model_read(model, int'(REG_FREQ)) != 32'(loop_init) || stream.words - first_word <= K_FO ||
+          stream.words - first_word > K_FO + 4)
+        fail($sformatf("FREQ %0d in the model %0d words after the restart, LOOP_INIT %0d from word %0d",
+                       signed'(trg_model_read(model, int'(REG_FREQ))), stream.words - first_word, loop_init,
+                       K_FO));
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // A register file reset leaves the active set, STATUS.LOCK,
+    // STATUS.FRAMED and FREQ alone, clears the live counters and their
+    // snapshot, and restarts the jump engine on the default taps.
+    task test_presetn_keep();
+      bit [31:0] status;
+      bit [31:0] value;
+      bit [31:0] earlier[6];
+      bit [31:0] later[6];
+      bit [31:0] freq_before;
+      longint    words_before;
+      est_mode = EST_BPS;
+      offset = 9;
+      taps = 32'h8020_0003;
+      loop_enable = 1'b0;
+      loop_init = increment_of(5e6);
+      sf_words = words_at_16(16);
+      trg_channel_set_phase(channel, 0.0, 5e6, 0.2);
+      trg_channel_set_noise(channel, 30.0);
+      trg_channel_set_point(channel, 1, 2 * sf_words);
+      note_mode(", loop off at 5 MHz");
+      start_modes(32'h0001_0123);
+      await_lock(8 * sf_words + 4 * words_per_window(3) + latency, "before presetn");
+      run_words(2 * sf_words);
+      read_counters(earlier);
+      if (earlier[5] == 0) fail("no superframe counted before presetn");
+
+      quiet_register_port();
+      freq_before = trg_model_read(model, int'(REG_FREQ));
+      words_before = stream.words;
+      settle();
+      vif.presetn = 1'b0;
+      repeat (2) settle();
+      vif.presetn = 1'b1;
+      reg_read(REG_STATUS, status);
+      if (field("STATUS_LOCK", status) != 1 || field("STATUS_FRAMED", status) != 1 ||
+          field("STATUS_TABLES_READY", status) != 0)
+        fail($sformatf("STATUS %h in the first cycle after presetn, lock and framed expected", status));
+      reg_read(REG_FREQ, value);
+      if (value != freq_before) fail($sformatf("FREQ %h after presetn, %h before", value, freq_before));
+      expect_named("SUPERFRAMES", 0, "snapshot after presetn");
+      expect_named("LOCK", default_value("LOCK"), "shadow after presetn");
+      expect_named("LFSR_TAPS", DEFAULT_TAPS, "shadow after presetn");
+      repeat (12) reg_check(REG_STATUS);
+
+      // live counters restart from zero, the active set keeps framing
+      read_counters(later);
+      if (later[5] > (stream.words - words_before) / sf_words + 1)
+        fail($sformatf("SUPERFRAMES %0d after presetn, %0d words later", later[5], stream.words - words_before));
+      reading = 1'b1;
+      run_words(4 * sf_words);
+      quiet_register_port();
+      reg_read(REG_STATUS, status);
+      if (field("STATUS_LOCK", status) != 1) fail("lock lost after presetn");
+      read_counters(later);
+      reading = 1'b1;
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // A superframe start at edge e + 20 after the last restart e of the jump
+    // engine commits nothing and one at e + 21 commits. The restart comes
+    // from a MODE write, an LFSR_TAPS write without strobes, rst_n or presetn.
+    task boundary_round(int kind, int delta);
+      longint    e;
+      bit        regs_done;
+      bit        expect_commit = delta > TABLES_BUSY;
+      string     kinds[4] = '{"MODE write", "LFSR_TAPS write without strobes", "rst_n", "presetn"};
+      string     what = $sformatf("%s, superframe start at e + %0d", kinds[kind], delta);
+      int        new_offset = active_offset;
+      bit [31:0] new_seed_x = active_seed_x;
+      drive_to_sof();
+
+      regs_done = 1'b0;
+      fork
+        begin
+          case (kind)
+            0, 1: begin
+              new_offset = (active_offset + 5 + 2 * kind) % spacing;
+              offset = new_offset;
+              reg_write(REG_MODE, mode_word());
+              reg_write(REG_CTRL, 32'h1, 4'h1);
+              if (kind == 1) reg_write(REG_LFSR_TAPS, 32'hffff_ffff, 4'h0);
+            end
+            2: begin
+              new_offset = (active_offset + 11) % spacing;
+              offset = new_offset;
+              reg_write(REG_MODE, mode_word());
+              reg_write(REG_CTRL, 32'h1, 4'h1);
+              clocks(2);
+              vif.rst_n <= 1'b0;
+              clocks(2);
+              vif.rst_n <= 1'b1;
+              clocks(1);
+              // rst_n brings the active set back to the defaults
+              active_offset = 0;
+              active_seed_x = DEFAULT_SEED_X;
+            end
+            default: begin
+              vif.presetn <= 1'b0;
+              clocks(2);
+              vif.presetn <= 1'b1;
+              clocks(1);
+              // the shadow set holds the defaults, and a new seed makes the commit visible
+              new_offset = 0;
+              offset = 0;
+              new_seed_x = trg_rng_u32(setup) | 1;
+              seed_x = new_seed_x;
+              reg_write(REG_SEED_X, new_seed_x);
+              reg_write(REG_CTRL, 32'h1, 4'h1);
+            end
+          endcase
+          regs_done = 1'b1;
+          // STATUS back to back across the edges where TABLES_READY rises
+          if (delta % 2) clocks(1);
+          while (next_edge() <= trigger_edge + TABLES_BUSY + 2) reg_check(REG_STATUS);
+        end
+        begin
+          // the superframe start goes to the bus for edge e + delta
+          while (!regs_done || next_edge() + 1 < trigger_edge + delta) drive_idle();
+          e = trigger_edge;
+          if (next_edge() + 1 > e + delta) fail($sformatf("%s: edge e + %0d already passed", what, delta));
+          frame(expect_commit ? new_offset : active_offset, expect_commit ? new_seed_x : active_seed_x);
+          drive_word();
+          if (next_edge() != e + delta || !(vif.in_valid && vif.in_sof))
+            fail($sformatf("%s: superframe start driven for edge %0d", what, next_edge()));
+          settle();
+          if (model_pending() == expect_commit)
+            fail($sformatf("%s: the model %s the commit", what, expect_commit ? "did not take" : "took"));
+        end
+      join
+      if (!expect_commit) frame(new_offset, new_seed_x);
+      active_offset = new_offset;
+      active_seed_x = new_seed_x;
+      notes.push_back($sformatf("%s: restart at edge %0d, superframe start at edge %0d, commit %0d", what, e,
+                                e + delta, expect_commit));
+
+      // the request left pending is taken at the next superframe start
+      drive_to_sof();
+      drive_word();
+      drive_to_sof();
+      if (model_pending()) fail($sformatf("%s: request still pending a superframe later", what));
+      expect_pending(1'b0, what);
+    endtask
+
+    task test_tables_edge();
+      sf_words = words_at_16(8);
+      est_mode = EST_BPS;
+      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
+      trg_channel_set_point(channel, 1, 4 * sf_words);
+      start_modes();
+      run_words(3 * sf_words);
+      quiet_register_port();
+      stream.running = 1'b0;
+      active_offset = offset;
+      for (int kind = 0; kind < 4; kind++)
+        for (int delta = TABLES_BUSY; delta <= TABLES_BUSY + 1; delta++) boundary_round(kind, delta);
+      stream.running = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // a read that completes at the edge of a superframe start
+    task read_at_sof(bit [11:0] addr, output bit [31:0] data);
+      logic [31:0] value;
+      sampled_t s;
+      while (apb_busy) @(posedge vif.clk);
+      apb_busy = 1'b1;
+      hold_at_sof();
+      stream.hold_sof = 1'b0;
+      apb.read(addr, value);
+      apb_busy = 1'b0;
+      s = sampled_at(vif.cycle - 1);
+      if (!s.sof || !s.done || s.write || s.addr != addr)
+        fail($sformatf("the read of %h did not meet a superframe start", addr));
+      data = value;
+    endtask
+
+    // collisions of the interface chapter that no other test drives
+    task test_commit_meet();
+      bit [31:0] data;
+      sampled_t  s;
+      sf_words = words_at_16(8);
+      est_mode = EST_BPS;
+      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
+      trg_channel_set_point(channel, 1, 4 * sf_words);
+      start_modes();
+      run_words(3 * sf_words);
+      quiet_register_port();
+
+      // a read at the commit edge returns the values from before it
+      stream.hold_sof = 1'b1;
+      offset = 3;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+      read_at_sof(REG_CTRL, data);
+      if (data != 1) fail($sformatf("CTRL %h read at the commit edge", data));
+      if (model_pending()) fail("read and commit: the model did not commit");
+      run_words(sf_words);
+      stream.hold_sof = 1'b1;
+      offset = 6;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+      read_at_sof(REG_STATUS, data);
+      if (field("STATUS_COMMIT_PENDING", data) != 1 || field("STATUS_TABLES_READY", data) != 1)
+        fail($sformatf("STATUS %h read at the commit edge", data));
+      run_words(sf_words);
+      stream.hold_sof = 1'b1;
+      offset = 10;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+      read_at_sof(REG_MODE, data);
+      if (data != mode_word()) fail($sformatf("MODE %h read at the commit edge", data));
+      run_words(sf_words);
+
+      // COMMIT written at the edge of a commit: taken, and the request stays
+      stream.hold_sof = 1'b1;
+      offset = 14;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+      write_at_sof("CTRL", 32'h1, "COMMIT at a commit");
+      expect_pending(1'b1, "COMMIT at a commit");
+      stream.hold_sof = 1'b1;
+      offset = 17;
+      reg_write(REG_MODE, mode_word());
+      channel_follow();
+      stream.hold_sof = 1'b0;
+      wait_commit("second commit of a COMMIT written at a commit");
+      run_words(sf_words);
+
+      // COMMIT written while rst_n is asserted: the request is set. The
+      // words up to the next superframe start are unframed and derotated by
+      // the NCO alone, so their bit errors go to a point of their own.
+      stream.hold_sof = 1'b1;
+      trg_channel_set_point(channel, 2, 0);
+      offset = 20;
+      reg_write(REG_MODE, mode_word());
+      while (apb_busy) @(posedge vif.clk);
+      apb_busy = 1'b1;
+      fork
+        apb.write(REG_CTRL, 32'h1, 4'h1);
+        begin
+          settle();
+          vif.rst_n = 1'b0;
+          settle();
+          vif.rst_n = 1'b1;
+        end
+      join
+      apb_busy = 1'b0;
+      s = sampled_at(vif.cycle - 1);
+      if (!s.write || s.rst_n || s.addr != REG_CTRL)
+        fail("the COMMIT write did not meet the edge of rst_n");
+      expect_pending(1'b1, "COMMIT under rst_n");
+      tables_written();
+      channel_follow();
+      stream.hold_sof = 1'b0;
+      wait_commit("COMMIT written under rst_n");
+      trg_channel_set_point(channel, 3, sf_words);
+      run_words(2 * sf_words);
+
+      // presetn at the commit edge: taken with the shadow set from before,
+      // then the shadow set holds the defaults and the request is clear
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      offset = 25;
+      seed_x = trg_rng_u32(setup) | 1;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_SEED_X, seed_x);
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+      sof_edge_begin();
+      vif.presetn = 1'b0;
+      settle();
+      vif.presetn = 1'b1;
+      s = sampled_at(vif.cycle - 1);
+      if (!s.sof || s.presetn) fail("presetn did not meet the commit edge");
+      if (model_pending()) fail("presetn and commit: request left pending");
+      expect_named("MODE", default_value("MODE"), "shadow after presetn at a commit");
+      expect_named("SEED_X", DEFAULT_SEED_X, "shadow after presetn at a commit");
+      expect_pending(1'b0, "presetn at a commit");
+      tables_written();
+      reading = 1'b1;
+      run_words(3 * sf_words);
+      drain();
+      check_ber_zero(1);
+      check_ber_zero(3);
+    endtask
+
+    // bus sequences outside the protocol, driven at the pins
+
+    task bus(bit sel, bit enable, bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      settle();
+      vif.psel    = sel;
+      vif.penable = enable;
+      vif.pwrite  = write;
+      vif.paddr   = addr;
+      vif.pwdata  = data;
+      vif.pstrb   = strb;
+    endtask
+
+    task bus_idle();
+      bus(1'b0, 1'b0, 1'b0, 12'(trg_rng_u32(rng)), trg_rng_u32(rng), 4'(trg_rng_u32(rng)));
+    endtask
+
+    task take_bus();
+      quiet_register_port();
+      apb_busy = 1'b1;
+    endtask
+
+    task give_bus();
+      bus_idle();
+      apb_busy = 1'b0;
+    endtask
+
+    task expect_value(bit [11:0] addr, bit [31:0] expected, string what);
+      bit [31:0] data;
+      reg_read(addr, data);
+      if (data != expected) fail($sformatf("%s: %h reads %h, expected %h", what, addr, data, expected));
+    endtask
+
+    task apb_start();
+      sf_words = words_at_16(8);
+      est_mode = EST_BPS;
+      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
+      trg_channel_set_point(channel, 1, 4 * sf_words);
+      start_modes();
+      run_words(3 * sf_words);
+    endtask
+
+    task apb_finish();
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // transfers within the protocol whose strobes or data are unusual
+    task test_apb_strobes();
+      bit [31:0] value;
+      bit [31:0] data;
+      bit [31:0] counters[6];
+      bit        error;
+      bit [11:0] read_only[] = '{REG_ID, REG_STATUS, REG_FREQ, REG_SLIPS_X, REG_SUPERFRAMES,
+                                 REG_PILOT_POWER, REG_ERROR_POWER};
+      bit [11:0] unmapped[] = '{12'h034, 12'h05c, 12'h068, 12'h070, 12'hffc};
+      apb_start();
+
+      // SNAPSHOT and CLEAR without pstrb[0] do nothing
+      read_counters(counters);
+      if (counters[5] < 2) fail($sformatf("SUPERFRAMES %0d after three superframes", counters[5]));
+      run_words(2 * sf_words);
+      reg_write(REG_CTRL, 32'h6, 4'he);
+      value = counters[5];
+      expect_value(REG_SUPERFRAMES, value, "SNAPSHOT without pstrb[0]");
+      read_counters(counters);
+      if (counters[5] < value + 2)
+        fail($sformatf("SUPERFRAMES %0d, %0d before a CLEAR without pstrb[0]", counters[5], value));
+
+      // writes of 0 leave a pending request, and a MODE write without
+      // strobes restarts the engine and changes nothing
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      reg_write(REG_CTRL, 32'h0, 4'hf);
+      reg_write(REG_CTRL, 32'h0, 4'h1);
+      expect_pending(1'b1, "after writes of 0 to CTRL");
+      reg_write(REG_MODE, 32'hffff_ffff, 4'h0);
+      reg_read(REG_STATUS, data);
+      if (field("STATUS_TABLES_READY", data) != 0)
+        fail($sformatf("STATUS %h after a MODE write without strobes", data));
+      expect_value(REG_MODE, mode_word(), "MODE write without strobes");
+      repeat (12) reg_check(REG_STATUS);
+      stream.hold_sof = 1'b0;
+      wait_commit("request after writes of 0");
+
+      // writes to read-only and unmapped offsets set pslverr whatever their
+      // strobes and change nothing
+      for (int strb = 0; strb < 16; strb += 5) begin
+        foreach (read_only[r]) begin
+          access(1'b1, read_only[r], trg_rng_u32(setup), 4'(strb), data, error);
+          if (!error) fail($sformatf("write of %h with strobes %b without pslverr", read_only[r], 4'(strb)));
+        end
+        foreach (unmapped[a]) begin
+          access(1'b1, unmapped[a], trg_rng_u32(setup), 4'(strb), data, error);
+          if (!error) fail($sformatf("write of %h with strobes %b without pslverr", unmapped[a], 4'(strb)));
+        end
+      end
+      expect_named("ID", hdr("ID_VALUE"), "after writes to read-only offsets");
+      apb_finish();
+    endtask
+
+    // bus sequences outside the protocol, with the outcomes of the interface chapter
+    task test_apb_sequences();
+      bit [31:0] value;
+      bit [31:0] data;
+      apb_start();
+
+      // penable high without a setup phase completes a transfer
+      value = trg_rng_u32(setup);
+      take_bus();
+      bus(1'b1, 1'b1, 1'b1, REG_SEED_Y, value, 4'hf);
+      bus(1'b1, 1'b1, 1'b0, REG_ID, 0, 4'h0);
+      give_bus();
+      expect_value(REG_SEED_Y, value, "write without a setup phase");
+      seed_y = value;
+
+      // psel low in the access phase completes nothing
+      take_bus();
+      bus(1'b1, 1'b0, 1'b1, REG_SEED_Y, ~value, 4'hf);
+      bus(1'b0, 1'b1, 1'b1, REG_SEED_Y, ~value, 4'hf);
+      bus(1'b1, 1'b0, 1'b0, REG_SEED_Y, 0, 4'h0);
+      bus(1'b0, 1'b1, 1'b0, REG_SEED_Y, 0, 4'h0);
+      give_bus();
+      expect_value(REG_SEED_Y, value, "write with psel low in the access phase");
+
+      // held reads repeat; a held MODE write restarts the engine at every edge
+      take_bus();
+      bus(1'b1, 1'b0, 1'b0, REG_STATUS, 0, 4'h0);
+      repeat (6) bus(1'b1, 1'b1, 1'b0, REG_STATUS, 0, 4'h0);
+      repeat (4) bus(1'b1, 1'b1, 1'b0, REG_FREQ, 0, 4'h0);
+      bus(1'b1, 1'b0, 1'b1, REG_MODE, mode_word(), 4'hf);
+      repeat (9) bus(1'b1, 1'b1, 1'b1, REG_MODE, mode_word(), 4'h1);
+      bus(1'b1, 1'b0, 1'b0, REG_STATUS, 0, 4'h0);
+      repeat (26) bus(1'b1, 1'b1, 1'b0, REG_STATUS, 0, 4'h0);
+      give_bus();
+
+      // a held CLEAR zeroes the counters at every edge while superframes are counted
+      reg_write(REG_CTRL, 32'h2, 4'h1);
+      take_bus();
+      bus(1'b1, 1'b0, 1'b1, REG_CTRL, 32'h4, 4'h1);
+      repeat (3 * sf_words) bus(1'b1, 1'b1, 1'b1, REG_CTRL, 32'h4, 4'h1);
+      give_bus();
+      reg_write(REG_CTRL, 32'h2, 4'h1);
+      reg_read(REG_SUPERFRAMES, data);
+      if (data > 1) fail($sformatf("SUPERFRAMES %0d right after a held CLEAR", data));
+
+      // a COMMIT held across a commit sets the request again
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      offset = 7;
+      reg_write(REG_MODE, mode_word());
+      channel_follow();
+      take_bus();
+      hold_at_sof();
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b1;
+      vif.paddr   = REG_CTRL;
+      vif.pwdata  = 32'h1;
+      vif.pstrb   = 4'h1;
+      // the first COMMIT completes an edge ahead of the superframe start
+      bus(1'b1, 1'b1, 1'b1, REG_CTRL, 32'h1, 4'h1);
+      stream.hold_sof = 1'b0;
+      bus(1'b1, 1'b1, 1'b1, REG_CTRL, 32'h1, 4'h1);
+      stream.hold_sof = 1'b1;
+      repeat (4) bus(1'b1, 1'b1, 1'b1, REG_CTRL, 32'h1, 4'h1);
+      give_bus();
+      if (sof_edges.size() == 0 || !sampled_at(sof_edges[$]).write || sampled_at(sof_edges[$]).addr != REG_CTRL ||
+          sampled_at(sof_edges[$] - 1).addr != REG_CTRL || !sampled_at(sof_edges[$] - 1).write)
+        fail("the superframe start did not fall inside the held COMMIT");
+      expect_pending(1'b1, "COMMIT held across a commit");
+      offset = 12;
+      reg_write(REG_MODE, mode_word());
+      channel_follow();
+      stream.hold_sof = 1'b0;
+      wait_commit("second commit of a held COMMIT");
+
+      // the values at the completing edge count, not those of the setup phase
+      take_bus();
+      value = trg_rng_u32(setup);
+      bus(1'b1, 1'b0, 1'b1, REG_SEED_Y, ~value, 4'hf);
+      bus(1'b1, 1'b1, 1'b1, REG_LOOP_INIT, value, 4'h3);
+      bus(1'b1, 1'b0, 1'b1, REG_SEED_Y, ~value, 4'hf);
+      bus(1'b1, 1'b1, 1'b0, REG_ID, ~value, 4'hf);
+      give_bus();
+      expect_value(REG_SEED_Y, seed_y, "address changed in the access phase");
+      expect_value(REG_LOOP_INIT, value & 32'h0000_ffff, "strobes changed in the access phase");
+      reg_write(REG_LOOP_INIT, 0);
+      apb_finish();
+    endtask
+
+    // LOCK with the reserved WIN_LOG2, LOSS_RUN and LOCK_RUN codes through a
+    // loss and a return, then ERR_SHIFT on either side of the pilot SNR. At
+    // 17 dB the estimate is about 50, below 2^7 - 1 and above 2^3 - 1, and
+    // windows of 32 pilot positions keep it within a few percent.
+    task test_lock_reserved();
+      int        window_words = words_per_window(3);
+      int        long_words = words_per_window(5);
+      longint    rises;
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 17.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      start_modes(prep("LOCK_WIN_LOG2", 1) | prep("LOCK_ERR_SHIFT", 2));
+      await_lock(8 * sf_words + 4 * window_words + latency, "with reserved LOCK codes");
+      inject_until_unlocked(FILL_ZERO, window_words, 3, "all-zero input with LOSS_RUN 0");
+      await_lock(4 * sf_words + 4 * window_words + latency, "signal back with LOCK_RUN 0");
+      notes.push_back($sformatf("lock fell at word %0d and rose again at word %0d", fall_word, rise_word));
+
+      quiet_register_port();
+      write_named("LOCK", prep("LOCK_WIN_LOG2", 5) | prep("LOCK_ERR_SHIFT", 7) | prep("LOCK_LOSS_RUN", 1) |
+                          prep("LOCK_LOCK_RUN", 1));
+      commit_set(1'b0);
+      wait_commit("LOCK with ERR_SHIFT 7");
+      reading = 1'b1;
+      run_words(3 * long_words + 2 * latency);
+      rises = lock_rises;
+      run_words(4 * long_words);
+      if (locked_out || lock_rises != rises) fail("lock with ERR_SHIFT 7 at 17 dB");
+      quiet_register_port();
+      write_named("LOCK", prep("LOCK_WIN_LOG2", 5) | prep("LOCK_ERR_SHIFT", 3) | prep("LOCK_LOSS_RUN", 1) |
+                          prep("LOCK_LOCK_RUN", 2));
+      commit_set(1'b0);
+      reading = 1'b1;
+      await_lock(4 * sf_words + 4 * long_words + latency, "with ERR_SHIFT 3 at 17 dB");
+      run_words(long_words);
+    endtask
+
+    // FORMAT 3 acts as 64QAM in both BPS modes, beside FORMAT 2
+    task test_format_reserved();
+      real ber;
+      est_mode = EST_BPS;
+      format = FORMAT_64QAM;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 30.0);
+      trg_channel_set_phase(channel, 100e3, 2e6, 0.5);
+      trg_channel_set_point(channel, 1, 4 * sf_words);
+      note_mode(", FORMAT 3 and 2 in turn");
+      start_modes();
+      for (int step = 0; step < 4; step++) begin
+        est_mode = step < 2 ? EST_BPS : EST_BLIND;
+        quiet_register_port();
+        stream.hold_sof = 1'b1;
+        reg_write(REG_MODE, mode_word() | (step % 2 ? 32'h0 : 32'h3));
+        reg_write(REG_CTRL, 32'h1, 4'h1);
+        stream.hold_sof = 1'b0;
+        wait_commit($sformatf("MODE step %0d", step));
+        reading = 1'b1;
+        run_words(4 * sf_words);
+      end
+      drain();
+      ber = trg_channel_errors(channel, 1) / trg_channel_bits(channel, 1);
+      notes.push_back($sformatf("BER %0.3e", ber));
+      if (trg_channel_bits(channel, 1) == 0) fail("no payload bit was counted");
+      // a wrong slicer shows as a BER of 0.1 or more
+      if (ber > 2e-2) fail($sformatf("BER %0.3e with FORMAT 3 and 2", ber));
+    endtask
+
+    // FREQ read through a stretch must never pass the clamp, and its mean
+    // over the second half must lie within 0.2 MHz of the expected value
+    task freq_stretch(longint words, int expected, string what);
+      bit [31:0] value;
+      longint    stop = stream.words + words;
+      longint    settled = stream.words + words / 2;
+      real       sum = 0.0;
+      int        reads = 0;
+      real       mean;
+      real       tolerance = 0.2e6 / BAUD * 16777216.0;
+      while (stream.words < stop) begin
+        reg_read(REG_FREQ, value);
+        if (signed'(value) > FMAX || signed'(value) < -FMAX)
+          fail($sformatf("%s: FREQ %0d beyond the clamp", what, signed'(value)));
+        if (stream.words >= settled) begin
+          sum += real'(signed'(value));
+          reads++;
+        end
+        clocks(3);
+      end
+      mean = sum / reads;
+      notes.push_back($sformatf("%s: FREQ mean %0.1f over %0d reads of the second half, %0d expected", what, mean,
+                                reads, expected));
+      if (mean < expected - tolerance || mean > expected + tolerance)
+        fail($sformatf("%s: FREQ mean %0.1f, %0d +/- %0.1f expected", what, mean, expected, tolerance));
+    endtask
+
+    // offsets beyond and at the tracking limit on both sides; the loop
+    // starts at the clamp so that it needs no long acquisition
+    task test_freq_limit();
+      real   plan[4] = '{-250e6, 250e6, -200e6, 200e6};
+      int    words = words_at_16(384);
+      est_mode = EST_PILOT;
+      trg_channel_set_noise(channel, 22.0);
+      trg_channel_set_phase(channel, 0.0, plan[0], 0.2);
+      trg_channel_set_point(channel, 1, 0);
+      loop_init = -(FMAX + 1000);
+      note_mode(", offsets of 250 and 200 MHz");
+      start_modes();
+      for (int k = 0; k < 4; k++) begin
+        // a commit with the loop off loads the integrator from LOOP_INIT
+        if (k > 0) begin
+          loop_init = plan[k] > 0 ? FMAX + 1000 : -(FMAX + 1000);
+          trg_channel_set_phase(channel, 0.0, plan[k], 0.2);
+          quiet_register_port();
+          loop_enable = 1'b0;
+          commit_modes(1'b0);
+          wait_commit($sformatf("LOOP_INIT for %0.0f MHz", plan[k] / 1e6));
+          run_words(K_FO + 8);
+          loop_enable = 1'b1;
+          commit_modes(1'b0);
+          wait_commit($sformatf("loop enable for %0.0f MHz", plan[k] / 1e6));
+          reading = 1'b1;
+        end
+        freq_stretch(words, plan[k] > 0 ? FMAX : -FMAX, $sformatf("%0.0f MHz", plan[k] / 1e6));
+      end
+      drain();
+    endtask
+
+    virtual task run_extra(output bit known);
+      if (!handles(name)) begin
+        super.run_extra(known);
+        return;
+      end
+      known = 1'b1;
+      fork
+        watch_edges();
+        watch_ports();
+        watch();
+      join_none
+      budget = 100 * longint'(scale) + 200000;
+      case (name)
+        "spec_reset_defaults": test_reset_defaults();
+        "spec_presetn_keep": test_presetn_keep();
+        "spec_tables_edge": test_tables_edge();
+        "spec_commit_meet": test_commit_meet();
+        "spec_apb_strobes": test_apb_strobes();
+        "spec_apb_sequences": test_apb_sequences();
+        "spec_lock_reserved": test_lock_reserved();
+        "spec_format_reserved": test_format_reserved();
+        default: test_freq_limit();
+      endcase
+    endtask
+  endclass
+
+endpackage
