@@ -354,8 +354,8 @@ package trg_tests_spec_pkg;
           if (next_edge() != e + delta || !(vif.in_valid && vif.in_sof))
             fail($sformatf("%s: superframe start driven for edge %0d", what, next_edge()));
           settle();
-          if (model_pending() == expect_commit)
-            fail($sformatf("%s: the model %s the commit", what, expect_commit ? "did not take" : "took"));
+          if (expect_commit && model_pending()) fail($sformatf("%s: the model did not take the commit", what));
+          if (!expect_commit && !model_pending()) fail($sformatf("%s: the model took the commit", what));
         end
       join
       if (!expect_commit) frame(new_offset, new_seed_x);
