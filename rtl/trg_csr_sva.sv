@@ -4,6 +4,8 @@ module trg_csr_sva
     input logic                   clk,
     input logic                   rst_n,
     input logic                   presetn,
+    // low while a test drives bus sequences outside the protocol on purpose
+    input logic                   bus_order_checks,
     // register port
     input logic                   psel,
     input logic                   penable,
@@ -67,11 +69,11 @@ module trg_csr_sva
 
   // bus order
   a_setup_access :
-  assert property (disable iff (!presetn) psel && !penable |=> psel && penable);
+  assert property (disable iff (!presetn || !bus_order_checks) psel && !penable |=> psel && penable);
   a_access_stable :
-  assert property (disable iff (!presetn) psel && !penable |=> $stable(transfer));
+  assert property (disable iff (!presetn || !bus_order_checks) psel && !penable |=> $stable(transfer));
   a_access_done :
-  assert property (disable iff (!presetn) psel && penable && pready |=> !penable);
+  assert property (disable iff (!presetn || !bus_order_checks) psel && penable && pready |=> !penable);
 
   // error response
   a_error_in_access :

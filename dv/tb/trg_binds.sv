@@ -1,5 +1,6 @@
 bind trg_csr trg_csr_sva u_csr_sva (
     .*,
+    .bus_order_checks(tb_top.bus.bus_order_checks),
     .sof_in       (cfg.sof_in),
     .commit       (cfg.commit),
     .active       (cfg.cfg),

@@ -15,6 +15,7 @@ interface trg_tb_if;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
+  logic        bus_order_checks = 1'b1;
 
   logic        in_valid;
   logic        in_sof;

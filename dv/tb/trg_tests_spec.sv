@@ -629,6 +629,9 @@ package trg_tests_spec_pkg;
       bit [31:0] data;
       apb_start();
 
+      // the checker's bus order assertions expect a compliant master
+      vif.bus_order_checks = 1'b0;
+
       // penable high without a setup phase completes a transfer
       value = trg_rng_u32(setup);
       take_bus();
@@ -710,6 +713,7 @@ package trg_tests_spec_pkg;
       expect_value(REG_SEED_Y, seed_y, "address changed in the access phase");
       expect_value(REG_LOOP_INIT, value & 32'h0000_ffff, "strobes changed in the access phase");
       reg_write(REG_LOOP_INIT, 0);
+      vif.bus_order_checks = 1'b1;
       apb_finish();
     endtask
 
