@@ -9,6 +9,7 @@ module tb_top;
   import trg_tests_lock_pkg::*;
   import trg_tests_commit_pkg::*;
   import trg_tests_reset_pkg::*;
+  import trg_tests_spec_pkg::*;
 
   parameter int LANES = 256;
 
@@ -78,6 +79,7 @@ module tb_top;
     if (trg_slip_test::handles(name)) test = trg_slip_test::new(bus, LANES, LATENCY, name, seed);
     else if (trg_commit_test::handles(name)) test = trg_commit_test::new(bus, LANES, LATENCY, name, seed);
     else if (trg_reset_test::handles(name)) test = trg_reset_test::new(bus, LANES, LATENCY, name, seed);
+    else if (trg_spec_test::handles(name)) test = trg_spec_test::new(bus, LANES, LATENCY, name, seed);
     else if (trg_lock_test::handles(name)) test = trg_lock_test::new(bus, LANES, LATENCY, name, seed);
     else test = trg_figure_test::new(bus, LANES, LATENCY, name, seed);
     test.run();

@@ -175,8 +175,9 @@ failing test named below is in that list.
   the current constraint file was still routing when these figures were
   taken. It passed clock tree synthesis with no hold buffer (30,091 cells,
   setup +146.4 ps, hold +9.7 ps).
-- Mutant M15 is settled by an eqy proof, not by a test, because the fault
-  changes only reinitialization requests that the lock machine never makes.
+- Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
+  test, because the fault changes only reinitialization requests that the
+  lock machine never makes.
 - The APB read path (`paddr`, `psel` and `pwrite` to `prdata`, and
   `penable` to `pslverr`) is combinational and has been timed only between
   the registers of the unit wrapper, so its share of the port delay budget
@@ -184,7 +185,9 @@ failing test named below is in that list.
 - No `make synth` or `make pnr` figure includes the reset network, because
   both resets are false paths, so the system must drive them from flops
   clocked by `clk`.
-- `.ci/run` has not been timed on a 2-core machine, because none is
-  available here (about 54 minutes expected from its CPU time).
+- At LANES = 64, outside CI, ten of the eleven `loop_step`, `loop_ramp` and
+  `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
+  LANES = 256, because S = 128 acquires a step in more words there and the
+  clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
 - Release 1.0 is not tagged, because `make pnr` has not passed for five of
   the eight units and trg_bps misses its area budget.
