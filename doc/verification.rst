@@ -527,6 +527,50 @@ Test plan
        It runs at LANES = 64, 16 and 4 only, because that many words take too
        long on the LANES = 256 model. ``freq16_restart`` also passes the wrap
        twice, in pilot-only mode at LANES = 16.
+   * - ``spec_reset_defaults``
+     - A datapath reset under traffic with every mode register away from
+       its default and no commit after it. The next superframe runs on the
+       default active set and jump tables, FREQ reads 0 after the reset and
+       the shadow set is kept. A commit on the first word after a second
+       reset holds the increment at 0 for K_FO words before LOOP_INIT takes
+       over.
+   * - ``spec_random_init``
+     - ``spec_reset_defaults`` started from random register values
+       (``+verilator+rand+reset+2``).
+   * - ``spec_presetn_keep``
+     - ``presetn`` while locked, with an active set away from the defaults
+       and the loop held at 5 MHz. STATUS.LOCK, STATUS.FRAMED, FREQ and the
+       active set are kept, the snapshot and live counters restart from 0,
+       and TABLES_READY is read back to back.
+   * - ``spec_tables_edge``
+     - Superframe starts at exactly e + 20 (no commit) and e + 21 (commit)
+       after a MODE write, an LFSR_TAPS write without strobes, ``rst_n`` and
+       ``presetn``, with STATUS read back to back across the edge where
+       TABLES_READY rises.
+   * - ``spec_commit_meet``
+     - Reads of CTRL, STATUS and MODE at a commit edge, COMMIT written at a
+       commit edge (committed again a superframe later), COMMIT written
+       under ``rst_n``, and ``presetn`` at a commit edge.
+   * - ``spec_apb_strobes``
+     - SNAPSHOT and CLEAR without ``pstrb[0]``, writes of 0 to CTRL with a
+       request pending, a MODE write without strobes, and writes to
+       read-only and unmapped offsets with strobes 0, 5, 10 and 15.
+   * - ``spec_apb_sequences``
+     - The bus sequences outside APB4 that the interface chapter defines,
+       driven at the pins: an access without a setup phase, ``psel`` low in
+       the access phase, held reads and held writes of MODE, CLEAR and
+       COMMIT, and address and strobes changed between setup and access.
+       The bus order assertions of the trg_csr checker, which expect a
+       compliant master, are held off (``bus_order_checks``) while it runs.
+   * - ``spec_lock_reserved``
+     - WIN_LOG2 1, LOSS_RUN 0 and LOCK_RUN 0 through a loss on all-zero
+       input and a return, then ERR_SHIFT 7 (no lock) and 3 (lock) at 17 dB.
+   * - ``spec_format_reserved``
+     - FORMAT 3 beside FORMAT 2 in pilot and BPS mode and in blind mode.
+   * - ``spec_freq_limit``
+     - Offsets of +/-250 and +/-200 MHz with the loop started at the clamp.
+       FREQ never passes +/-FMAX, and its mean lies within 0.2 MHz of the
+       clamp.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter

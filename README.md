@@ -158,9 +158,10 @@ failing test named below is in that list.
   where the block rounds to 8 bits.
 - `bps_commit_stream`, `slip_blind_idle`, `slip_pb_idle`,
   `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
-  the longer throughput steps and the `make perf` runs
+  the `spec_*` tests, the longer throughput steps and the `make perf` runs
   `awgn_64qam_blind_s319` to `awgn_64qam_blind_s325` have not run at
-  LANES = 256, because that model was built before they existed.
+  LANES = 256, and the `spec_*` tests not at LANES = 64, because those
+  models were built before they existed.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
 - `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
