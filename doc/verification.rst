@@ -1581,7 +1581,7 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16 on the RTL of this revision, over the 130 passing runs of the
+LANES = 16 on the RTL of this revision, over the 144 passing runs of the
 regression (the four known failures are not counted).
 
 .. list-table:: Code coverage of ``rtl/``
@@ -1598,16 +1598,16 @@ regression (the four known failures are not counted).
      - 37 of 40 (92.5 %)
    * - trg_fo_track
      - 24 of 24 (100.0 %)
-     - 41 of 44 (93.2 %)
+     - 42 of 44 (95.5 %)
    * - trg_interp
-     - 61 of 61 (100.0 %)
-     - 47 of 49 (95.9 %)
+     - 63 of 63 (100.0 %)
+     - 45 of 47 (95.7 %)
    * - trg_bps
      - 92 of 92 (100.0 %)
      - 86 of 94 (91.5 %)
    * - trg_slip
      - 98 of 103 (95.1 %)
-     - 105 of 113 (92.9 %)
+     - 107 of 113 (94.7 %)
    * - trg_comp
      - 39 of 40 (97.5 %)
      - 24 of 26 (92.3 %)
@@ -1618,10 +1618,10 @@ regression (the four known failures are not counted).
      - 5 of 5 (100.0 %)
      - 8 of 8 (100.0 %)
    * - Total
-     - 444 of 454 (97.8 %)
-     - 507 of 535 (94.8 %)
+     - 446 of 456 (97.8 %)
+     - 508 of 533 (95.3 %)
 
-The 38 points not reached fall into these groups:
+The 35 points not reached fall into these groups:
 
 - Logic for more than one pilot slot per word, more than one 16-lane group
   or delay lines longer than one stage, which LANES = 16 does not build into
@@ -1640,12 +1640,8 @@ The 38 points not reached fall into these groups:
   figure cannot show it.
 - The saturation of the 32-bit counters (trg_csr) and of the lock-window
   power sums (trg_csr_lock).
-- A reinitialization request for a word that the loop has already run
-  (trg_fo_loop), which the timing of the lock state machine is meant to rule
-  out (not proved).
-- The clamp of the pilot magnitude (trg_pilot_est) and the choice of the
-  carried peak over the pilot's own peak in the slip scan (trg_slip_scan),
-  which no test reaches.
+- The clamp of the pilot magnitude (trg_pilot_est), which no test
+  reaches.
 
 Cost
 ~~~~

@@ -115,7 +115,7 @@ throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps (worst of both corners), 22,171 cells, 0 router DRC violations, unrouted nets not counted (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter); port delays referenced to the ideal clock | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC) and +42.5 ps (WC), 17,927 cells, 0 router DRC violations, no unrouted net; port delays referenced to the ideal clock | `make pnr UNIT=trg_fo_track`, `make pnr-final UNIT=trg_fo_track` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
-| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (444 of 454), 94.8 % of branches (507 of 535) | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by eqy (M15), 1 waived as equivalent (M11). M47 is killed in the run of the trg_interp rows, the other 40 in a run of every row made before M47 was added. M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants`, `make mutants MUTANT_ROWS=M03,M04,M47,M16,M18,M28` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 17 min on an idle 8-core machine (6,500 CPU seconds, so about 54 min on 2 cores, not measured there); `make test` and `make test-unit` 395 s, `make test DV_LANES=4` 70 s, `make mutants` 561 s | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 701,800-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator); reset: every control output known in all 192 cycles after reset (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
