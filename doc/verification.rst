@@ -342,7 +342,10 @@ Test plan
      - Each reset alone in mid-traffic with a half-written shadow set and an
        APB access in the first cycle after the reset.
    * - ``random_regs``
-     - Start from random register state, reserved encodings included.
+     - Start from random register state, reserved encodings included. The
+       estimation mode stays pilot only unless ``+ANY_EST`` draws it from
+       the seed as well, so that the random BPS, LOCK and SLIP values act on
+       the output.
    * - ``reserved_codes``
      - The reserved estimation-mode and spacing codes committed under
        traffic in every estimation mode and format, with the reserved window

@@ -429,7 +429,8 @@ package trg_tests_pkg;
     endtask
 
     // random shadow values with reserved encodings, committed before
-    // traffic, estimation kept pilot only
+    // traffic. Estimation stays pilot only unless +ANY_EST draws it too, so
+    // that the random BPS, LOCK and SLIP values act on the output.
     task test_random_regs();
       bit [31:0] value;
       apb.idle();
@@ -440,6 +441,7 @@ package trg_tests_pkg;
       spacing  = 32 << trg_rng_below(setup, 3);
       offset   = trg_rng_below(setup, 128);
       pol_avg  = trg_rng_below(setup, 2) != 0;
+      if ($test$plusargs("ANY_EST")) est_mode = trg_rng_below(setup, 4);
       taps     = trg_rng_u32(setup) | 32'h8000_0000;
       seed_x   = trg_rng_u32(setup);
       seed_y   = trg_rng_u32(setup);
@@ -468,8 +470,8 @@ package trg_tests_pkg;
       stream.hold_sof = 1'b0;
       stream.running = 1'b1;
       reading = 1'b1;
-      $display("NOTE %s: MODE %h, format %0d spacing %0d offset %0d taps %h superframe %0d words",
-               name, mode_word(), format, spacing, offset, taps, sf_words);
+      $display("NOTE %s: MODE %h, format %0d est %0d spacing %0d offset %0d taps %h superframe %0d words",
+               name, mode_word(), format, est_mode, spacing, offset, taps, sf_words);
       run_words(scale);
     endtask
 
