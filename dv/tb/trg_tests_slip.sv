@@ -73,6 +73,8 @@ package trg_tests_slip_pkg;
       offset   = trg_rng_below(setup, spacing);
       pol_avg  = trg_rng_below(setup, 2) != 0;
       sf_words = words_at_16(4 + trg_rng_below(setup, 24));
+      // a superframe that ends before the pilot offset carries no pilot
+      while (sf_words * lanes <= offset) sf_words = words_at_16(4 + trg_rng_below(setup, 24));
       floor_value = 16 + trg_rng_below(setup, 120);
       // short lock windows and runs, so lock comes and goes within the test
       lock_value = 32'(3 + trg_rng_below(setup, 2)) | 32'(1 + trg_rng_below(setup, 2)) << 4 |

@@ -186,6 +186,18 @@ failing test named below is in that list.
 - No `make synth` or `make pnr` figure includes the reset network, because
   both resets are false paths, so the system must drive them from flops
   clocked by `clk`.
+- `slip_step` with a window of 16 corrects up to a whole segment on seeds
+  20248 and 80579 (LANES = 16) and 70689, 90580, 30251 and 30254
+  (LANES = 4), outside the regression, because the window spreads the step
+  into steps no larger than the noise and the slip goes to the earliest
+  largest step, as in the model.
+- `slip_gap` seeds 50742 and 70739 at LANES = 4, outside the regression,
+  place the slip at the pilot symbol, because a gap after the pilot word cuts
+  its block to 3 symbols and that fine-angle step is the largest, as in the
+  model.
+- `bps_commit_stream` seed 80133, outside the regression, fails its own
+  check, because its commit plan has a step (window code 3 after 2) that
+  acts as the set before, so a commit taken late changes nothing.
 - At LANES = 64, outside CI, ten of the eleven `loop_step`, `loop_ramp` and
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
