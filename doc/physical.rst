@@ -912,13 +912,13 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_fo_track SYN_CORES=6``
    * - trg_ingress
      - 16
-     - 30,091 after clock tree
-     - 146.4 after clock tree
-     - 9.7 after clock tree (both corners)
-     - not reached
-     - not reached
-     - not ended
-     - not ended
+     - 30,091
+     - 128.9
+     - 18.8
+     - 40.4
+     - 0
+     - 1:47:38
+     - 12,245 MB
      - output register
      - ``make pnr UNIT=trg_ingress SYN_CORES=6``
    * - trg_slip
@@ -967,37 +967,29 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_bps``
 
 
-The port delays column names the reference of each run. trg_ingress runs
+The port delays column names the reference of each run. trg_ingress ran
 with the current constraint file. trg_csr ran with the first input register
 as the reference, a register that is kept in that unit, and trg_pilot_est
 and trg_fo_track ran with port delays referenced to the ideal clock. Their
 figures stand for those constraints and have not been repeated with the
 output register. Each of these units ran on its RTL of this revision.
-trg_pilot_est also ran before instance caching was set for the slang front
-end (``SYNTH_SLANG_ARGS``).
 
-trg_pilot_est stopped in detailed routing when the machine ran out of
-memory. Its routing and final figures come from the flow's own ``finish``
-target, called in the same work area with the same configuration on two
-cores, so they are not from one complete ``make pnr`` run, and the work area
-was not kept for the corner check. Its setup and hold figures are the worst
-over both corners from the flow's final report. The router peaked at about
-6 GB and ended with no DRC violation.
+The routing and final figures of trg_pilot_est come from the flow's own
+``finish`` target, called in the work area of a ``make pnr`` run that
+stopped in detailed routing, so they are not from one complete run, and
+the corner check was not run on it. Its setup and hold figures are the
+worst over both corners from the flow's final report.
 
-The WC hold slack of trg_fo_track was read by ``make pnr-final
-UNIT=trg_fo_track`` on a copy of its work area, which also found every one
-of its 17,035 signal nets routed. Its worst setup path runs at WC from the
-loop's reinitialization request to its integrator, and its worst hold path
-at BC lies in the estimate delay line of the NCO. In trg_csr the worst setup
-path runs from ``close_shift`` of the lock machine to the counters
-(``live``), and every one of its 8,543 signal nets is routed.
-
-The trg_ingress run with the current constraint file had passed clock tree
-synthesis and was in global routing when the figures above were taken, so
-the unit has no routed result yet. Placement gives 28,992 cells (5,776 um2)
-with +156.6 ps setup and +36.7 ps hold slack. After clock tree synthesis the
-hold repair finds no violation and inserts no buffer, and the worst hold
-slack of +9.7 ps lies in the delay line ``u_raw_delay`` of the unit.
+trg_ingress routed every one of its 28,802 signal nets with no DRC
+violation, and met setup by +940.4 ps at BC. Its placement gave 28,992
+cells (5,776 um2), and after clock tree synthesis the hold repair found no
+violation and inserted no buffer. The run took 1 h 47 min on six cores of a
+machine shared with other builds. The worst setup path of trg_fo_track runs
+at WC from the loop's reinitialization request to its integrator, and its
+worst hold path at BC lies in the estimate delay line of the NCO. Every one
+of its 17,035 signal nets is routed (``make pnr-final``). In trg_csr the
+worst setup path runs from ``close_shift`` of the lock machine to the
+counters (``live``), and every one of its 8,543 signal nets is routed.
 
 Not run
 -------

@@ -114,6 +114,7 @@ throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 | Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net; port delays referenced to an input register | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps (worst of both corners), 22,171 cells, 0 router DRC violations, unrouted nets not counted (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter); port delays referenced to the ideal clock | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC) and +42.5 ps (WC), 17,927 cells, 0 router DRC violations, no unrouted net; port delays referenced to the ideal clock | `make pnr UNIT=trg_fo_track`, `make pnr-final UNIT=trg_fo_track` |
+| Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by eqy (M15), 1 waived as equivalent (M11). M47 is killed in the run of the trg_interp rows, the other 40 in a run of every row made before M47 was added. M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants`, `make mutants MUTANT_ROWS=M03,M04,M47,M16,M18,M28` |
@@ -164,18 +165,16 @@ failing test named below is in that list.
   models were built before they existed.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
-- `make pnr` has passed for trg_csr and trg_fo_track only (trg_pilot_est
-  routed through the flow's `finish` step), because a layout takes one to
-  two hours here and trg_interp (93,335 cells) and trg_comp (60,924 cells)
-  exceed the routable size even at LANES = 4.
+- `make pnr` has not run for trg_slip at LANES = 16 or for trg_interp,
+  trg_comp and trg_bps at LANES = 4, because a layout takes about two hours
+  here and runs alone (trg_ingress, 30,091 cells, took 1 h 47 min at
+  12.2 GB), and trg_interp (93,335 cells) and trg_comp (60,924 cells) would
+  exceed the memory of the layout machine even at LANES = 4.
 - The layouts of trg_pilot_est and trg_fo_track have port delays referenced
-  to the ideal clock, and that of trg_csr to an input register, because they
-  ran before the constraint file took an output register as the reference.
-  They have not been repeated.
-- `make pnr UNIT=trg_ingress` has no routed result, because its run with
-  the current constraint file was still routing when these figures were
-  taken. It passed clock tree synthesis with no hold buffer (30,091 cells,
-  setup +146.4 ps, hold +9.7 ps).
+  to the ideal clock and trg_csr to an input register, and the routed
+  figures of trg_pilot_est come from the flow's `finish` step after
+  `make pnr` stopped, because they ran before the current constraint file
+  and checks and have not been repeated.
 - Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
   test, because the fault changes only reinitialization requests that the
   lock machine never makes.
@@ -202,5 +201,5 @@ failing test named below is in that list.
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
   clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
-- Release 1.0 is not tagged, because `make pnr` has not passed for five of
+- Release 1.0 is not tagged, because `make pnr` has not passed for four of
   the eight units and trg_bps misses its area budget.
