@@ -350,29 +350,23 @@ build log is kept in ``build/mutants/logs`` when the work copies are removed
 at the end of the step, and its last lines are printed under the verdict.
 The test log of a row that crashes or times out is kept there as well.
 
-``make mutants`` with ``MUTANT_JOBS=4 DV_BUILD_JOBS=2``, started from an
-empty build folder and compiler cache, gave the figures below on 8 cores
-shared with other jobs (load average about 20). That run was made on the
-RTL before the trg_interp visibility became a prefix AND, while M09 was a
-waived row without a test. It killed the 40 rows with a test, proved M15
-equivalent and waived M09 and M11. M47 is killed by the assertion
-``a_grid_run`` of the trg_interp checker in
-``make mutants MUTANT_ROWS=M03,M04,M47,M16,M18,M28``, which kills the
-other five trg_interp rows as well. The 2-core figure is the CPU time divided by two. No single job
-sets a longer floor, because the longest eqy partition took 442 s.
+In ``.ci/run`` the step runs as ``make mutants DV_BUILD_JOBS=2
+MUTANT_JOBS=<cores>`` after the regression, from a clean clone with an
+empty compiler cache. On the RTL of this revision it killed the 41 rows with
+a test, M47 among them by the assertion ``a_grid_run`` of the trg_interp
+checker, proved M15 equivalent and waived M11.
 
-.. list-table:: Cost of ``make mutants``
+.. list-table:: Cost of ``make mutants`` in ``.ci/run``
    :header-rows: 1
    :widths: 60 40
 
-   * - Figure
-     - Value
-   * - Wall time, 8 shared cores
-     - 2,241 s
-   * - CPU time, user and system
-     - 3,850 s
-   * - Estimated wall time, 2 cores (``MUTANT_JOBS=2``)
-     - about 32 minutes
+   * - Machine
+     - Wall time
+   * - 8 cores, otherwise idle (``MUTANT_JOBS=8``)
+     - 271 s
+   * - 2 cores pinned with ``taskset`` on a loaded 8-core machine
+       (``MUTANT_JOBS=2``), with the earlier eqy proof of M15
+     - 1,172 s
 
 Test plan
 ---------

@@ -98,7 +98,7 @@ throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 64 (88 runs), LANES = 16 (138 runs) and LANES = 4 (77 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 64 (88 runs), LANES = 16 (148 runs) and LANES = 4 (87 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
@@ -117,8 +117,8 @@ throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by eqy (M15), 1 waived as equivalent (M11). M47 is killed in the run of the trg_interp rows, the other 40 in a run of every row made before M47 was added. M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants`, `make mutants MUTANT_ROWS=M03,M04,M47,M16,M18,M28` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 17 min on an idle 8-core machine (6,500 CPU seconds, so about 54 min on 2 cores, not measured there); `make test` and `make test-unit` 395 s, `make test DV_LANES=4` 70 s, `make mutants` 561 s | `.ci/run` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11); M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 9 min 23 s on an idle 8-core machine (3,600 CPU seconds, 2.1 GB peak): `make test` and `make test-unit` 243 s, `make test DV_LANES=4` 49 s, `make mutants` 271 s; 42 min 19 s on 2 cores pinned with `taskset` on a loaded machine, on the revision before the SymbiYosys proof of M15 | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 701,800-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator); reset: every control output known in all 192 cycles after reset (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
