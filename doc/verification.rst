@@ -868,7 +868,9 @@ own width or reduce to one bit. They were read, and are exercised only by
 this test.
 
 Times below are wall clock on a shared 8-core machine, with peak resident
-memory, and were measured on the RTL of this revision.
+memory. They were measured on the RTL before the look-ahead visibility of
+trg_interp became a parallel-prefix AND, the only change to the synthesized
+RTL since, and have not been repeated on this revision.
 
 .. list-table::
    :header-rows: 1
