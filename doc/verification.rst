@@ -132,12 +132,16 @@ slicer error in ``trg_bps_lane`` is still declared with a signed typedef
 (see Gate-level simulation). The plain signed vector that replaced it
 changes how the synthesis front end reads a part-select and not what the
 simulator reads, and ``make test`` at LANES = 16 and 4 and
-``make test-unit`` give the same results on both forms. The tests
+``make test-unit`` give the same results on both forms. The look-ahead
+visibility of trg_interp became a parallel-prefix AND after the model was
+built. At LANES = 256 the look-ahead is one word, and the prefix AND over
+one word is the same expression as the chain it replaced. The tests
 ``bps_commit_stream``, ``slip_blind_idle``, ``slip_pb_idle``,
-``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges`` and
-``apb_presetn`` were not in its testbench, whose throughput tests did not
-yet wait one superframe and the latency after each commit, so these have run at
-LANES = 64, 16 and 4 only.
+``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges``,
+``apb_presetn`` and the ``spec_*`` tests were not in its testbench, whose
+throughput tests did not yet wait one superframe and the latency after each
+commit, so these have run at LANES = 16 and 4 (and all but the ``spec_*``
+tests at LANES = 64) only.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
 on this model and the 61 LANES = 16 runs on the LANES = 16 model. All pass

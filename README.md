@@ -88,10 +88,11 @@ pin of a wrapper output register instead of the ideal clock.
 
 ## Measured results
 
-The simulation figures at LANES = 256 come from a model of this RTL
-(`make build-256`), built before a declaration in trg_bps_lane was changed
-for synthesis (the verification chapter says why that leaves simulation
-alone). Its testbench predates seven directed tests and the longer
+The simulation figures at LANES = 256 come from a model (`make build-256`)
+built before a declaration in trg_bps_lane was changed for synthesis and
+before the trg_interp look-ahead visibility became a prefix AND. Neither
+changes what is simulated at LANES = 256 (the verification chapter says
+why). Its testbench predates seven directed tests and the longer
 throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
 
 | Figure | Target | Result | Measured by |
