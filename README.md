@@ -92,8 +92,8 @@ The simulation figures at LANES = 256 come from a model (`make build-256`)
 built before a declaration in trg_bps_lane was changed for synthesis and
 before the trg_interp look-ahead visibility became a prefix AND. Neither
 changes what is simulated at LANES = 256 (the verification chapter says
-why). Its testbench predates seven directed tests and the longer
-throughput steps, which have run at LANES = 64, 16 and 4 (see known issues).
+why). Its testbench predates the directed tests that the known issues name and
+the longer throughput steps, which have run at LANES = 16 and 4.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
