@@ -923,15 +923,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_ingress SYN_CORES=6``
    * - trg_slip
      - 16
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr UNIT=trg_slip``
+     - 21,067
+     - 82.5
+     - 21.1
+     - 43.3
+     - 0
+     - 0:18:49
+     - 8,642 MB
+     - output register
+     - ``make pnr UNIT=trg_slip SYN_CORES=8``
    * - trg_interp
      - 4
      - not run
@@ -967,8 +967,8 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_bps``
 
 
-The port delays column names the reference of each run. trg_ingress ran
-with the current constraint file. trg_csr ran with the first input register
+The port delays column names the reference of each run. trg_ingress and
+trg_slip ran with the current constraint file. trg_csr ran with the first input register
 as the reference, a register that is kept in that unit, and trg_pilot_est
 and trg_fo_track ran with port delays referenced to the ideal clock. Their
 figures stand for those constraints and have not been repeated with the
@@ -984,7 +984,10 @@ trg_ingress routed every one of its 28,802 signal nets with no DRC
 violation, and met setup by +940.4 ps at BC. Its placement gave 28,992
 cells (5,776 um2), and after clock tree synthesis the hold repair found no
 violation and inserted no buffer. The run took 1 h 47 min on six cores of a
-machine shared with other builds. The worst setup path of trg_fo_track runs
+machine shared with other builds. trg_slip, on eight cores of an otherwise
+idle machine, routed every one of its 20,007 signal nets with no DRC
+violation and met setup by +978.7 ps at BC. After clock tree synthesis its
+hold repair found no violation. The worst setup path of trg_fo_track runs
 at WC from the loop's reinitialization request to its integrator, and its
 worst hold path at BC lies in the estimate delay line of the NCO. Every one
 of its 17,035 signal nets is routed (``make pnr-final``). In trg_csr the
@@ -1011,5 +1014,5 @@ The following were not run, so no figure above stands for them:
 - Timing of the reset paths, before or after placement. Resets are false
   paths in every run.
 - Hold timing before placement. Hold is checked only by ``make pnr``.
-- ``make pnr`` for trg_interp, trg_bps, trg_slip and trg_comp, and for
+- ``make pnr`` for trg_interp, trg_bps and trg_comp, and for
   trg_pilot_est and trg_fo_track with the current constraint file.

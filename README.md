@@ -116,6 +116,7 @@ the longer throughput steps, which have run at LANES = 16 and 4.
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +195.8 ps, hold +26.4 ps (worst of both corners), 22,171 cells, 0 router DRC violations, unrouted nets not counted (routing and final figures from the flow's `finish` step in the same work area, see the physical design chapter); port delays referenced to the ideal clock | `make pnr UNIT=trg_pilot_est` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC) and +42.5 ps (WC), 17,927 cells, 0 router DRC violations, no unrouted net; port delays referenced to the ideal clock | `make pnr UNIT=trg_fo_track`, `make pnr-final UNIT=trg_fo_track` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
+| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11); M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
@@ -166,11 +167,11 @@ failing test named below is in that list.
   models were built before they existed.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
-- `make pnr` has not run for trg_slip at LANES = 16 or for trg_interp,
-  trg_comp and trg_bps at LANES = 4, because a layout takes about two hours
-  here and runs alone (trg_ingress, 30,091 cells, took 1 h 47 min at
-  12.2 GB), and trg_interp (93,335 cells) and trg_comp (60,924 cells) would
-  exceed the memory of the layout machine even at LANES = 4.
+- `make pnr` has not run for trg_interp, trg_comp and trg_bps at
+  LANES = 4, because their layouts would exceed the memory of the layout
+  machine (trg_slip, 21,067 cells, peaked at 8.4 GB and trg_ingress,
+  30,091 cells, at 12.2 GB, against 93,335 cells of trg_interp and 60,924
+  of trg_comp at LANES = 4, and more for trg_bps).
 - The layouts of trg_pilot_est and trg_fo_track have port delays referenced
   to the ideal clock and trg_csr to an input register, and the routed
   figures of trg_pilot_est come from the flow's `finish` step after
@@ -205,5 +206,5 @@ failing test named below is in that list.
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
   clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
-- Release 1.0 is not tagged, because `make pnr` has not passed for four of
+- Release 1.0 is not tagged, because `make pnr` has not passed for three of
   the eight units and trg_bps misses its area budget.
