@@ -171,7 +171,8 @@ failing test named below is in that list.
   LANES = 4, because their layouts would exceed the memory of the layout
   machine (trg_slip, 21,067 cells, peaked at 8.4 GB and trg_ingress,
   30,091 cells, at 12.2 GB, against 93,335 cells of trg_interp and 60,924
-  of trg_comp at LANES = 4, and more for trg_bps).
+  of trg_comp at LANES = 4, and an estimated 190,000 of trg_bps from its
+  cells per lane-phase).
 - The layouts of trg_pilot_est and trg_fo_track have port delays referenced
   to the ideal clock and trg_csr to an input register, and the routed
   figures of trg_pilot_est come from the flow's `finish` step after
