@@ -167,12 +167,12 @@ failing test named below is in that list.
   models were built before they existed.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
-- `make pnr` has not run for trg_interp, trg_comp and trg_bps at
-  LANES = 4, because by the memory per cell of the routed units their
-  layouts would need about the 24 GB of the layout machine or more (trg_slip, 21,067 cells, peaked at 8.4 GB and trg_ingress,
-  30,091 cells, at 12.2 GB, against 93,335 cells of trg_interp and 60,924
-  of trg_comp at LANES = 4, and an estimated 190,000 of trg_bps from its
-  cells per lane-phase).
+- `make pnr` has not run for trg_interp, trg_comp and trg_bps at LANES = 4,
+  because by the memory per cell of the routed units their layouts would
+  need about the 24 GB of the layout machine or more (trg_slip, 21,067
+  cells, peaked at 8.4 GB and trg_ingress, 30,091 cells, at 12.2 GB, against
+  93,335 cells of trg_interp and 60,924 of trg_comp at LANES = 4, and an
+  estimated 190,000 of trg_bps from its cells per lane-phase).
 - The layouts of trg_pilot_est and trg_fo_track have port delays referenced
   to the ideal clock and trg_csr to an input register, and the routed
   figures of trg_pilot_est come from the flow's `finish` step after
