@@ -871,10 +871,9 @@ a plain signed vector. The other part-selects of signed typedef variables
 own width or reduce to one bit. They were read, and are exercised only by
 this test.
 
-Times below are wall clock on a shared 8-core machine, with peak resident
-memory. They were measured on the RTL before the look-ahead visibility of
-trg_interp became a parallel-prefix AND, the only change to the synthesized
-RTL since, and have not been repeated on this revision.
+``make gate SYN_CORES=8 -j4`` on the RTL of this revision took 32 min on an
+otherwise idle 8-core machine, at a peak of 7.6 GB (the Icarus build). Times
+below are wall clock with peak resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -882,32 +881,28 @@ RTL since, and have not been repeated on this revision.
 
    * - Step
      - Result
-   * - ``make gate-synth`` (``SYN_CORES=4``)
-     - 701,800 cells, 104,148 um2. 1,368 s, peak 4.6 GB (the Yosys step).
+   * - ``make gate-synth``
+     - 709,742 cells, 104,995 um2. 967 s, peak 4.5 GB.
    * - Conversion to plain units
-     - 19 units and the top. 268 s, peak 5.6 GB (part of ``make gate-test``).
+     - 19 units and the top. 225 s, peak 5.5 GB (part of ``make gate-test``).
    * - ``make gate-test``
      - Passes. All 96 words come out in their cycles and match the model in
        data, pilot marks, superframe starts, lock and slip flags (12 words
        with pilot marks, 32 locked, 2 with slip flags), and 18 reads and 11
-       writes complete as expected. The unit libraries take about 1,030 s,
-       the largest (trg_bps_window) 267 s at a peak of 2.6 GB, the bench
-       12 s and the run under 3 s. The whole target takes 22 min 5 s with
-       three jobs. ``gate_test_fault`` fails as planted, with all 96 words
-       wrong.
+       writes complete as expected. The unit libraries take about 730 s of
+       Verilator, the largest (trg_bps_window) 221 s at a peak of 2.6 GB,
+       the bench 11 s and the run under 3 s. ``gate_test_fault`` fails as
+       planted, with all 96 words wrong.
    * - ``make gate-reset``
      - Passes on the same netlist. Every control output is 0 or 1 in all
-       192 cycles after reset, ID reads its value and STATUS reads known.
-       The Icarus build takes 81 s at a peak of 7.5 GB, each run 110 s at
-       2.8 GB, and the whole target 3 min 11 s with both runs side by
-       side.
+       192 cycles after reset. The Icarus build takes 73 s at a peak of
+       7.6 GB.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test-rtl``
      - Passes. All 96 words match, and 18 reads and 11 writes complete as
-       expected. The Verilator build takes 299 s at a peak of 0.5 GB, and
-       each run 0.2 s. ``gate_rtl_fault`` fails as planted, with all 96
-       words wrong.
+       expected. The target takes 62 s at a peak of 0.5 GB.
+       ``gate_rtl_fault`` fails as planted, with all 96 words wrong.
 
 Results
 -------
