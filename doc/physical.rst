@@ -890,15 +890,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_csr SYN_CORES=6``
    * - trg_pilot_est
      - 16
-     - 22,171
-     - 195.8
-     - 26.4
-     - not read
+     - 21,078
+     - 188.9
+     - 26.9
+     - 55.4
      - 0
-     - not one run
-     - about 6,000 MB
-     - ideal clock
-     - ``make pnr UNIT=trg_pilot_est``, then the flow's ``finish``
+     - 0:17:46
+     - 7,738 MB
+     - output register
+     - ``make pnr UNIT=trg_pilot_est SYN_CORES=8``
    * - trg_fo_track
      - 16
      - 17,927
@@ -967,18 +967,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_bps``
 
 
-The port delays column names the reference of each run. trg_ingress and
-trg_slip ran with the current constraint file. trg_csr ran with the first input register
-as the reference, a register that is kept in that unit, and trg_pilot_est
-and trg_fo_track ran with port delays referenced to the ideal clock. Their
-figures stand for those constraints and have not been repeated with the
-output register. Each of these units ran on its RTL of this revision.
+The port delays column names the reference of each run. trg_ingress,
+trg_slip and trg_pilot_est ran with the current constraint file. trg_csr ran
+with the first input register as the reference, a register that is kept in
+that unit, and trg_fo_track ran with port delays referenced to the ideal
+clock. Their figures stand for those constraints and have not been repeated
+with the output register. Each of these units ran on its RTL of this
+revision.
 
-The routing and final figures of trg_pilot_est come from the flow's own
-``finish`` target, called in the work area of a ``make pnr`` run that
-stopped in detailed routing, so they are not from one complete run, and
-the corner check was not run on it. Its setup and hold figures are the
-worst over both corners from the flow's final report.
+trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
+of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
+at BC.
 
 trg_ingress routed every one of its 28,802 signal nets with no DRC
 violation, and met setup by +940.4 ps at BC. Its placement gave 28,992
@@ -1014,5 +1013,5 @@ The following were not run, so no figure above stands for them:
 - Timing of the reset paths, before or after placement. Resets are false
   paths in every run.
 - Hold timing before placement. Hold is checked only by ``make pnr``.
-- ``make pnr`` for trg_interp, trg_bps and trg_comp, and for
-  trg_pilot_est and trg_fo_track with the current constraint file.
+- ``make pnr`` for trg_interp, trg_bps and trg_comp, and for trg_fo_track
+  with the current constraint file.
