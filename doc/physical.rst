@@ -901,15 +901,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_pilot_est SYN_CORES=8``
    * - trg_fo_track
      - 16
-     - 17,927
-     - 555.3
-     - 25.2
-     - 42.5
+     - 17,356
+     - 553.5
+     - 25.1
+     - 55.5
      - 0
-     - 1:45:45
-     - 6,656 MB
-     - ideal clock
-     - ``make pnr UNIT=trg_fo_track SYN_CORES=6``
+     - 0:18:36
+     - 7,269 MB
+     - output register
+     - ``make pnr UNIT=trg_fo_track SYN_CORES=8``
    * - trg_ingress
      - 16
      - 30,091
@@ -967,17 +967,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_bps``
 
 
-The port delays column names the reference of each run. trg_ingress,
-trg_slip and trg_pilot_est ran with the current constraint file. trg_csr ran
-with the first input register as the reference, a register that is kept in
-that unit, and trg_fo_track ran with port delays referenced to the ideal
-clock. Their figures stand for those constraints and have not been repeated
-with the output register. Each of these units ran on its RTL of this
-revision.
+The port delays column names the reference of each run. Every unit but
+trg_csr ran with the current constraint file. trg_csr ran with the first
+input register as the reference, a register that is kept in that unit, and
+has not been repeated with the output register. Each of these units ran on
+its RTL of this revision.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
 of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
 at BC.
+trg_fo_track, on the same machine, routed every one of its 16,464 signal nets
+with no DRC violation and met setup by +1,159.8 ps at BC.
 
 trg_ingress routed every one of its 28,802 signal nets with no DRC
 violation, and met setup by +940.4 ps at BC. Its placement gave 28,992
@@ -986,10 +986,7 @@ violation and inserted no buffer. The run took 1 h 47 min on six cores of a
 machine shared with other builds. trg_slip, on eight cores of an otherwise
 idle machine, routed every one of its 20,007 signal nets with no DRC
 violation and met setup by +978.7 ps at BC. After clock tree synthesis its
-hold repair found no violation. The worst setup path of trg_fo_track runs
-at WC from the loop's reinitialization request to its integrator, and its
-worst hold path at BC lies in the estimate delay line of the NCO. Every one
-of its 17,035 signal nets is routed (``make pnr-final``). In trg_csr the
+hold repair found no violation. In trg_csr the
 worst setup path runs from ``close_shift`` of the lock machine to the
 counters (``live``), and every one of its 8,543 signal nets is routed.
 
@@ -1013,5 +1010,4 @@ The following were not run, so no figure above stands for them:
 - Timing of the reset paths, before or after placement. Resets are false
   paths in every run.
 - Hold timing before placement. Hold is checked only by ``make pnr``.
-- ``make pnr`` for trg_interp, trg_bps and trg_comp, and for trg_fo_track
-  with the current constraint file.
+- ``make pnr`` for trg_interp, trg_bps and trg_comp.

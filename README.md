@@ -114,7 +114,7 @@ the longer throughput steps, which have run at LANES = 16 and 4.
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net; port delays referenced to an input register | `make pnr UNIT=trg_csr` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
-| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +555.3 ps (WC), hold +25.2 ps (BC) and +42.5 ps (WC), 17,927 cells, 0 router DRC violations, no unrouted net; port delays referenced to the ideal clock | `make pnr UNIT=trg_fo_track`, `make pnr-final UNIT=trg_fo_track` |
+| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
@@ -173,10 +173,9 @@ failing test named below is in that list.
   cells, peaked at 8.4 GB and trg_ingress, 30,091 cells, at 12.2 GB, against
   93,335 cells of trg_interp and 60,924 of trg_comp at LANES = 4, and an
   estimated 190,000 of trg_bps from its cells per lane-phase).
-- The layout of trg_fo_track has port delays referenced to the ideal clock
-  and that of trg_csr to an input register, because they ran before the
-  constraint file took an output register as the reference and have not
-  been repeated.
+- The layout of trg_csr has port delays referenced to an input register,
+  because it ran before the constraint file took an output register as the
+  reference and has not been repeated.
 - Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
   test, because the fault changes only reinitialization requests that the
   lock machine never makes.
