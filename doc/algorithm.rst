@@ -159,7 +159,7 @@ Pair sums. Within a restart segment each pilot k after the first yields one
 estimate of each polarization, e_p = z_p(k - 1) + z_p(k), placed at position
 n_k - S/2 where n_k is the position of pilot k. The first pilot of a segment
 yields no estimate. With polarization averaging on, both polarizations use
-E = e_X + e_Y; with it off, each uses E = e_p.
+E = e_X + e_Y. With it off, each uses E = e_p.
 
 Phase extraction. The CORDIC takes X = EI >>> 6 and Y = EQ >>> 6 (16 bits
 signed) and works on 18-bit signed X, Y and a 16-bit accumulator A that wraps
@@ -619,7 +619,7 @@ Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
 when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
 fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
 pilot j passes the floor, c_j differs from the offset K_(j-1) in force, and
-pilot j is confirmed. Then K_j = c_j; otherwise K_j = K_(j-1).
+pilot j is confirmed. Then K_j = c_j. Otherwise K_j = K_(j-1).
 
 Location. The segment of pilot j is the symbols after pilot j - 1 up to and
 including pilot j, or from the first symbol of the restart segment for its
@@ -628,7 +628,7 @@ the largest ``|s(n)|``, the earliest on a tie, and at the first symbol of the
 segment when every step is 0.
 
 Quadrant. Symbol n of the segment of pilot j takes offset K_j when it lies at
-or after the location and pilot j is visible from its word; otherwise it
+or after the location and pilot j is visible from its word. Otherwise it
 takes K_(j-1). Symbols after the last pilot visible from their word take the
 offset of that pilot. The symbol's quadrant is q(n) = (u(n) + K(n)) mod 4.
 

@@ -11,7 +11,8 @@ Tests are top-level labels of ``make test``. Labels in the
 ``DV_SIZED_256_*`` lists run only on the LANES = 256 model. Every other label
 runs on the LANES = 16 model in CI, and the labels of the main list also on
 the LANES = 4 model. Results on the LANES = 256 model come from
-``make test DV_LANES=256`` on a model of this RTL.
+``make test DV_LANES=256`` on the model described under Full-size model in
+the verification chapter.
 
 Architecture review
 -------------------
@@ -54,7 +55,7 @@ Architecture review
        ``make pnr`` has passed for trg_csr and trg_fo_track only.
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
-       symbols; in pilot and BPS mode every declared slip was false.
+       symbols. In pilot and BPS mode every declared slip was false.
      - critical
      - A new quadrant needs the next pilot's confirmation and the pilot
        floor. Slip correction runs in blind mode only, where a quadrant
@@ -70,7 +71,7 @@ Architecture review
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
      - major
-     - ``rst_n`` loads the defaults into the active set; only a requested
+     - ``rst_n`` loads the defaults into the active set. Only a requested
        commit at a superframe start changes it otherwise.
      - ``reset_datapath`` (``rst_n`` alone over a half-written set and a
        pending commit), ``reset_register``, ``regs_resets_1`` and
@@ -109,7 +110,7 @@ Architecture review
        1 GHz and settled on an alias when signal returned at +200 MHz and
        S = 128.
      - major
-     - Integrator and increment clamp at +/-200 MHz; the loop is
+     - Integrator and increment clamp at +/-200 MHz. The loop is
        reinitialized after every run of bad windows while out of lock.
      - ``freq16_noise_s128`` and, on the LANES = 256 model,
        ``freq_noise_s128``: a noise-only stretch, then +200 MHz at S = 128.
@@ -120,8 +121,8 @@ Architecture review
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
-     - Unwrap and slope error leave the payload path; carry-save trees in
-       BPS; 30 clocks.
+     - Unwrap and slope error leave the payload path, BPS sums in
+       carry-save trees, and the pipeline takes 30 clocks.
      - The latency check of every test, and the slack of ``make synth`` at
        the slow corner before placement, LANES = 256.
      - Latency passes at LANES = 16 (62 clocks) and at LANES = 256 (30
@@ -132,8 +133,8 @@ Architecture review
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.
      - major
-     - GF(2) jump matrix built by a sequential engine from the shadow taps;
-       a commit waits until the tables are ready.
+     - GF(2) jump matrix built by a sequential engine from the shadow taps.
+       A commit waits until the tables are ready.
      - ``lfsr_jump`` (non-default taps, random seeds, commits from S = 32
        to 64 and 128 under traffic, no bit error), the ``commit`` proof
        (``a_tables_ready``), and the slack of trg_ingress at LANES = 256.

@@ -751,10 +751,10 @@ spans up to three groups.
      - ``make synth SYN_UNITS=trg_bps_window``
 
 Through the flow the three modules come to 775 + 583 + 131 = 1,489 cells per
-lane-phase at LANES = 256 before the glue. The group row was measured after
-the slicer error argument of trg_bps_lane became a plain signed vector (see
-the gate-level netlist in the verification chapter). The window and argmin
-modules do not contain the lane.
+lane-phase at LANES = 256 before the glue. The group row was measured with
+the slicer error argument of trg_bps_lane as the plain signed vector of this
+RTL (see Gate-level simulation in the verification chapter). The window and
+argmin modules do not contain the lane.
 
 The window row was synthesized with ``SYN_CORES=6`` in 13 min 27 s at a peak
 of 7,097 MB, and its slack was taken by the timing step of ``make synth``
@@ -784,10 +784,10 @@ gating that follow it in the group were not timed together with the lane.
 The group without its lanes maps to 79,825 cells (11,600 flip-flops) with
 the plain Yosys script above, and to 114,760 cells with the flow's area
 script. The plain Yosys figures of the lane and the group, and the timing of
-the lane stages above, were read before the slicer error argument of the
-lane became a plain signed vector, which removes a sign extension of three
-bits in each lane. With 16 instances of each group module the unit at
-LANES = 256 adds up as follows:
+the lane stages above, were taken with the slicer error argument of the lane
+declared with a signed typedef, which adds a sign extension of three bits in
+each lane against the plain signed vector of this RTL. With 16 instances of
+each group module the unit at LANES = 256 adds up as follows:
 
 .. list-table::
    :header-rows: 1
@@ -840,13 +840,13 @@ delays referenced to the clock pin of a wrapper output register
 sets). After clock tree synthesis the outside registers are then assumed to
 see the insertion delay of the unit's own tree, not an ideal clock. With
 ports referenced to the ideal clock the 875 input registers of trg_ingress,
-which see 210 to 350 ps of insertion delay, missed hold at the BC corner by
-up to 275 ps, more than the hold repair could buffer. An output register is
+which see 210 to 350 ps of insertion delay, miss hold at the BC corner by
+up to 275 ps, more than the hold repair can buffer. An output register is
 used because it drives a port. An input register of an unused field is
 removed as dead logic in the floorplan, and OpenSTA then crashes on the
 reference pin left behind. With an ideal clock the reference adds nothing,
-so the layout stages before clock tree synthesis are timed as before, and
-``make synth``, which does not set ``TRG_IO_REFERENCE``, gives the same
+so the layout stages before clock tree synthesis are timed as in synthesis,
+and ``make synth``, which does not set ``TRG_IO_REFERENCE``, gives the same
 figures.
 
 After the flow, ``make pnr`` times the routed design at each corner with the
@@ -968,9 +968,9 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit but
-trg_csr ran with the current constraint file. trg_csr ran with the first
-input register as the reference, a register that is kept in that unit, and
-has not been repeated with the output register. Each of these units ran on
+trg_csr ran with the constraint file of this revision. trg_csr ran with the
+first input register as the reference, a register that is kept in that unit,
+and has not been run with the output register. Each of these units ran on
 its RTL of this revision.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at the top level against a bit-true C reference model,
+The block is tested at the top level against a bit-true C reference model,
 called over DPI from a SystemVerilog testbench. The model and the tests are
 written from this manual, and the model decides every expected value. A
 double-precision model of the same algorithm serves the quantization-loss
@@ -127,30 +127,31 @@ resources, measured with ``/usr/bin/time`` on a shared 8-core machine:
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The figures below come from a model of this RTL in which the argument of the
-slicer error in ``trg_bps_lane`` is still declared with a signed typedef
-(see Gate-level simulation). The plain signed vector that replaced it
-changes how the synthesis front end reads a part-select and not what the
-simulator reads, and ``make test`` at LANES = 16 and 4 and
-``make test-unit`` give the same results on both forms. The look-ahead
-visibility of trg_interp became a parallel-prefix AND after the model was
-built. At LANES = 256 the look-ahead is one word, and the prefix AND over
-one word is the same expression as the chain it replaced. The tests
-``bps_commit_stream``, ``slip_blind_idle``, ``slip_pb_idle``,
-``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges``,
-``apb_presetn`` and the ``spec_*`` tests were not in its testbench, whose
-throughput tests did not yet wait one superframe and the latency after each
-commit, so these have run at LANES = 16 and 4 (and all but the ``spec_*``
-tests at LANES = 64) only.
+The figures below come from a model that differs from this RTL in two
+places. In the model the argument of the slicer error in ``trg_bps_lane`` is
+declared with a signed typedef (see Gate-level simulation), where this RTL
+has a plain signed vector. The two forms differ in how the synthesis front
+end reads a part-select and not in what the simulator reads, and
+``make test`` at LANES = 16 and 4 and ``make test-unit`` give the same
+results on both forms. The look-ahead visibility of trg_interp is a chain in
+the model and a parallel-prefix AND in this RTL. At LANES = 256 the
+look-ahead is one word, and the prefix AND over one word is the same
+expression as the chain. The tests ``bps_commit_stream``,
+``slip_blind_idle``, ``slip_pb_idle``, ``rotation_sweep_pb``,
+``rotation_sweep_blind``, ``reset_edges``, ``apb_presetn`` and the
+``spec_*`` tests are not in its testbench, whose throughput tests do not
+wait one superframe and the latency after each commit, so these have run at
+LANES = 16 and 4 (and all but the ``spec_*`` tests at LANES = 64) only.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
 on this model and the 61 LANES = 16 runs on the LANES = 16 model. All pass
 except the known issues: the AWGN penalties of pilot-only mode in
 ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
-``awgn_64qam_pilot`` (0.49 to 0.65 dB) at LANES = 256, and ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at
-LANES = 16. It took 30 min 18 s with four jobs. Every ``loop_step`` run
-holds FREQ within 0.074 MHz of each step over its last 256 words, and the
-latency is 30 clocks on every word in every mode.
+``awgn_64qam_pilot`` (0.49 to 0.65 dB) at LANES = 256, and
+``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at LANES = 16. It took
+30 min 18 s with four jobs. Every ``loop_step`` run holds FREQ within
+0.074 MHz of each step over its last 256 words, and the latency is 30 clocks
+on every word in every mode.
 
 Smallest model
 ~~~~~~~~~~~~~~
@@ -230,7 +231,8 @@ LANES = 256.
 
    * - Step
      - Result
-   * - 88 runs on the LANES = 64 model (77 of the main list, 11 twins)
+   * - 88 runs on the LANES = 64 model (the 77 of the main list other
+       than the ``spec_*`` tests, and 11 twins)
      - 85 pass. ``ber_awgn``, ``awgn_64qam_pilot`` and
        ``awgn64_qpsk_pilot`` fail as known issues (pilot-only AWGN penalty
        of 0.51, 0.69 and 0.56 dB). The latency is 36 clocks on every word
@@ -259,8 +261,8 @@ logic, each fault taken from the fixed operator list of
 trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
 exclusion, joint and per-polarization sums, carries across words, slip
 location, the confirmation rule and the floor). M47 sits on the prefix AND
-of the trg_interp look-ahead visibility and was placed by hand when the
-line of M09 was removed. Its fault is the one that the operator list gives
+of the trg_interp look-ahead visibility and was placed by hand in place of
+M09, whose line is gone. Its fault is the one that the operator list gives
 for its line. A row leaves the table only when its line is gone, which is
 why M09, M42, M45 and M46 are missing. Each row gives the old and
 new text of one line and the test that must catch it, written
@@ -369,7 +371,7 @@ checker, proved M15 equivalent and waived M11.
    * - 8 cores, otherwise idle (``MUTANT_JOBS=8``)
      - 271 s
    * - 2 cores pinned with ``taskset`` on a loaded 8-core machine
-       (``MUTANT_JOBS=2``), with the earlier eqy proof of M15
+       (``MUTANT_JOBS=2``), with M15 proved by eqy instead of SymbiYosys
      - 1,172 s
 
 Test plan
@@ -680,7 +682,7 @@ polarization, and counts of 2 or more are reached only from LANES = 128.
 
 The cost of the LANES = 64 benches was measured with ``make test-unit
 UNIT_JOBS=4 DV_BUILD_JOBS=4`` on the shared 8-core machine at a load of 15
-to 30, on the RTL before the cross-group carry of trg_slip was pipelined.
+to 30, on an RTL whose trg_slip does not register the cross-group carry.
 The models were built one at a time, the LANES = 64 benches without a
 compiler-cache hit.
 
@@ -868,8 +870,7 @@ the slicer error of trg_bps_lane this sign-extended ``value[G-2:0]`` and
 turned the BPS decision of some blocks in the netlist, so that argument is
 a plain signed vector. The other part-selects of signed typedef variables
 (in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
-own width or reduce to one bit. They were read, and are exercised only by
-this test.
+own width or reduce to one bit, and only this test exercises them.
 
 ``make gate SYN_CORES=8 -j4`` on the RTL of this revision took 32 min on an
 otherwise idle 8-core machine, at a peak of 7.6 GB (the Icarus build). Times
@@ -913,11 +914,12 @@ payload symbols over both polarizations) per run. Slips and corrected symbols
 are the block's own counters for both polarizations. Detector slips and the
 turned segments that outlived a pilot come from the rotation-matching
 detector at the output. The figures below were measured on the full-size
-model of this RTL. The same run measured RSNR cost, quantization loss and
-the AWGN penalty in every mode, and 39 of the 40 rows of its table met their
-targets. The pilot-only RSNR cost is the miss (below). It took 12 minutes
-with two jobs, beside the main list. The seven further seeds of blind 64QAM
-(``awgn_64qam_blind_s319`` to ``_s325``) have not run at LANES = 256.
+model (see Full-size model). The same run measured RSNR cost, quantization
+loss and the AWGN penalty in every mode, and 39 of the 40 rows of its table
+met their targets. The pilot-only RSNR cost is the miss (below). It took
+12 minutes with two jobs, beside the main list. The seven further seeds of
+blind 64QAM (``awgn_64qam_blind_s319`` to ``_s325``) have not run at
+LANES = 256.
 
 .. list-table::
    :header-rows: 1
@@ -1184,7 +1186,7 @@ double model's output is floored onto the integer grid for the demapper,
 which keeps its decisions exact, while the block rounds to 8 bits.
 
 The RSNR cost of pilot-only mode (``rsnr_pilot_100k``) is checked against the
-RSNR target of 0.3 dB, because the requirements set it for DP-16QAM at
+RSNR target of 0.3 dB, because the specification sets it for DP-16QAM at
 100 kHz, S = 32 and 0 ps/nm without naming a mode.
 ``make perf PERF_LANES=256`` and
 ``make perf PERF_LANES=16 PERF_SELECT=rsnr_pilot_100k`` measured it over

@@ -62,7 +62,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` at LANES = 16 and 4, slang at 256, 16 and 4 |
 | `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256`, `DV_LANES=64` or `DV_LANES=4` runs the main list at that size) |
-| `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes; fails on a missed bin or under 90 % |
+| `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes, failing on a missed bin or under 90 % |
 | `make test-unit` | Unit testbenches of trg_bps and trg_slip at LANES = 64, 16 and 4 |
 | `make formal` | SymbiYosys proofs at LANES = 4: delay lines, stream order, commit rule |
 | `make sim TEST=name SEED=n` | One test on the LANES = 16 model (`SIM_LANES` selects another) |
@@ -89,46 +89,47 @@ pin of a wrapper output register instead of the ideal clock.
 ## Measured results
 
 The simulation figures at LANES = 256 come from a model (`make build-256`)
-built before a declaration in trg_bps_lane was changed for synthesis and
-before the trg_interp look-ahead visibility became a prefix AND. Neither
-changes what is simulated at LANES = 256 (the verification chapter says
-why). Its testbench predates the directed tests that the known issues name and
-the longer throughput steps, which have run at LANES = 16 and 4.
+in which the slicer error argument of trg_bps_lane is declared with a signed
+typedef and the trg_interp look-ahead visibility is a chain instead of a
+prefix AND. Neither difference changes what is simulated at LANES = 256 (the
+verification chapter says why). Its testbench lacks the directed tests that
+the known issues list as not run at LANES = 256 and the longer throughput
+steps, which have run at LANES = 16 and 4.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256; 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256, and 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 64 (88 runs), LANES = 16 (148 runs) and LANES = 4 (87 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs, LANES = 256; ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
+| Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
-| AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | pilot and BPS: QPSK 0.120, 16QAM 0.141, 64QAM 0.237 dB; blind: QPSK 0.147, 16QAM 0.169, 64QAM 0.117 dB; pilot-only: QPSK 0.566, 16QAM 0.525, 64QAM 0.650 dB (miss), all at LANES = 256; blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode; 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
+| AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
-| Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | averaging on: QPSK 0.544/0.549, 16QAM 0.471/0.507, 64QAM 0.503/0.616 dB; off: 1.114/1.122, 0.910/0.951, 0.943/1.071 dB | `make pilot-noise` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps; of trg_bps, the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
-| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net; port delays referenced to an input register | `make pnr UNIT=trg_csr` |
-| Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
-| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
-| Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
-| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net; port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
+| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net, port delays referenced to an input register | `make pnr UNIT=trg_csr SYN_CORES=6` |
+| Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
+| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
+| Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
+| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11); M32 is killed by `slip_step_edge` and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 9 min 23 s on an idle 8-core machine (3,600 CPU seconds, 2.1 GB peak): `make test` and `make test-unit` 243 s, `make test DV_LANES=4` 49 s, `make mutants` 271 s; 42 min 19 s on 2 cores pinned with `taskset` on a loaded machine, on the revision before the SymbiYosys proof of M15 | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
-| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 709,742-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator); reset: every control output known in all 192 cycles after reset (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 9 min 23 s on an idle 8-core machine (3,600 CPU seconds, 2.1 GB peak), of which `make test` and `make test-unit` 243 s, `make test DV_LANES=4` 49 s and `make mutants` 271 s. 42 min 19 s on 2 cores pinned with `taskset` on a loaded machine, with M15 proved by eqy instead of SymbiYosys | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 709,742-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
 
 Every test label in `dv/known_failures.txt` is named below, and every
-failing test named below is in that list.
+failing run of the `make test` lists named below is in that list.
 
 - trg_bps misses its area budget with about 1,513 cells per lane-phase at
   LANES = 256 against a ceiling of 400, because the distance and sum widths
@@ -163,8 +164,8 @@ failing test named below is in that list.
   `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
   the `spec_*` tests, the longer throughput steps and the `make perf` runs
   `awgn_64qam_blind_s319` to `awgn_64qam_blind_s325` have not run at
-  LANES = 256, and the `spec_*` tests not at LANES = 64, because those
-  models were built before they existed.
+  LANES = 256, and the `spec_*` tests not at LANES = 64, because the
+  testbenches of those models do not contain them.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
 - `make pnr` has not run for trg_interp, trg_comp and trg_bps at LANES = 4,
@@ -174,8 +175,8 @@ failing test named below is in that list.
   93,335 cells of trg_interp and 60,924 of trg_comp at LANES = 4, and an
   estimated 190,000 of trg_bps from its cells per lane-phase).
 - The layout of trg_csr has port delays referenced to an input register,
-  because it ran before the constraint file took an output register as the
-  reference and has not been repeated.
+  because it has not been run with the constraint file of this revision,
+  which takes an output register as the reference.
 - Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
   test, because the fault changes only reinitialization requests that the
   lock machine never makes.
@@ -202,5 +203,5 @@ failing test named below is in that list.
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
   clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
-- Release 1.0 is not tagged, because `make pnr` has not passed for three of
-  the eight units and trg_bps misses its area budget.
+- Release 1.0 is not tagged, because `make pnr` has not passed for
+  trg_interp, trg_comp and trg_bps.
