@@ -52,7 +52,9 @@ Architecture review
        against a ceiling of 400, summed over the group modules and the glue.
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,173 cells per lane).
-       ``make pnr`` has passed for trg_csr and trg_fo_track only.
+       ``make pnr`` has passed for trg_csr, trg_pilot_est, trg_fo_track,
+       trg_ingress and trg_slip, and not for trg_interp, trg_comp and
+       trg_bps (known issue).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.

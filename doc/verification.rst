@@ -192,17 +192,17 @@ eighth of WORDS, so the words of the new mode leave before the latency of
 the step is checked at every lane count, and the words leaving in the drain
 are checked as well.
 
-.. list-table:: ``make test DV_LANES=4 DV_TESTS_16=`` in ``.ci/run``, two cores
+.. list-table:: ``make test DV_LANES=4 DV_TESTS_16=`` in ``.ci/run``
    :header-rows: 1
 
    * - Step
      - Result
-   * - 77 runs on the LANES = 4 model
-     - 75 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
+   * - 87 runs on the LANES = 4 model
+     - 85 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
        (pilot-only AWGN penalty). The latency is 170 clocks on every word
        in every mode.
-   * - Build of the LANES = 4 model and the runs, two jobs
-     - 2 min 46 s
+   * - Build of the LANES = 4 model and the runs, idle 8-core machine
+     - 49 s
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~

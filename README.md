@@ -112,7 +112,7 @@ steps, which have run at LANES = 16 and 4.
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
-| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
+| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net, port delays referenced to an input register | `make pnr UNIT=trg_csr SYN_CORES=6` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
@@ -135,7 +135,7 @@ failing run of the `make test` lists named below is in that list.
   LANES = 256 against a ceiling of 400, because the distance and sum widths
   of the bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
-  because the unit (about 12.6 million cells at LANES = 256) does not fit
+  because the unit (about 12.4 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
   `awgn_64qam_pilot` at LANES = 256, 64, 16 and 4, `awgn_qpsk_pilot` and
