@@ -143,11 +143,14 @@ The results go to ``$(BUILD)/syn``:
      - Cells, cells per lane, area, worst setup slack, total negative slack,
        wall time of the synthesis and timing steps and their larger peak
        memory per unit, then the start and end registers of each unit's
-       worst path
+       worst path, and for trg_csr the APB read path
    * - ``<unit>/paths.rpt``
      - The ten worst setup paths of the unit, in full
    * - ``<unit>/endpoints.rpt``
      - The same ten paths, one line each
+   * - ``trg_csr/apb_read.rpt``
+     - The APB read paths of least setup and least hold slack at WC and BC,
+       in full
    * - ``<unit>/sta.txt``
      - The figures that ``summary.txt`` is made from
    * - ``<unit>/synth_time.txt``, ``<unit>/sta_time.txt``
@@ -306,6 +309,44 @@ products and the 16 CORDIC instances share one mapped module each.
 
 Apart from trg_interp and trg_comp at LANES = 4, the lane count of their
 layout (below), no run of ``make synth`` at a reduced lane count is given.
+
+APB read path
+-------------
+
+The read path of trg_csr is combinational. ``prdata`` follows ``paddr``,
+``psel`` and ``pwrite`` in the same cycle, and ``pslverr`` follows these and
+``penable``. The unit wrapper registers these ports, so ``make synth``
+times the path between wrapper registers and reports it on its own. The
+delay is taken from the output of the launching register to the input of the
+capturing register. It leaves out their clock-to-output delay and setup
+time, which outside the block belong to the input and output delays. The
+figures are taken before placement and include no wire delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 52
+
+   * - Corner
+     - Longest (ps)
+     - Shortest (ps)
+     - Measured by
+   * - WC
+     - 381.0
+     - 61.0
+     - ``make synth SYN_UNITS=trg_csr``
+   * - BC
+     - 186.3
+     - 30.0
+     - ``make synth SYN_UNITS=trg_csr``
+
+The longest path at WC runs from ``paddr[8]`` to ``prdata[14]``.
+
+The constraint file has no budget of its own for the APB ports. They take
+the delays of every data port, a maximum of 341.3 ps and a minimum of
+85.3 ps. A path from an APB input to an APB output therefore has
+1706.7 - 341.3 - 341.3 = 1024.0 ps, of which the longest read path takes
+381.0 ps at WC, leaving 643.0 ps. Both minimum delays are positive, so the
+hold requirement at an APB output is met by a path of any delay.
 
 Unit structure
 --------------
@@ -1009,5 +1050,8 @@ The following were not run, so no figure above stands for them:
   which it uses the two low bits.
 - Timing of the reset paths, before or after placement. Resets are false
   paths in every run.
-- Hold timing before placement. Hold is checked only by ``make pnr``.
+- Hold timing before placement. Hold is checked only by ``make pnr``, and
+  only the shortest APB read path is reported before placement.
+- The APB read path after placement. ``make pnr`` times it only between the
+  wrapper registers, within the slack of the unit, and does not report it.
 - ``make pnr`` for trg_interp, trg_bps and trg_comp.

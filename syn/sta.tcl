@@ -79,6 +79,59 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 1 -sort_by
   set worst_end [cell_of [get_property $path_end endpoint]]
 }
 
+# APB read path of trg_csr, combinational from paddr, psel, penable and
+# pwrite to prdata and pslverr. These fields lead the wrapper buses, so their
+# registers hold the top 15 input and top 34 output bits. The delay is taken
+# from the launching register output to the capturing register input.
+proc data_delays { kind corner from to } {
+  set delays {}
+  foreach path_end [find_timing_paths -path_delay $kind -corner $corner -from $from -to $to \
+                      -group_path_count 2000 -endpoint_path_count 40 -unique_paths_to_endpoint] {
+    set points [get_property $path_end points]
+    set delay [expr {[get_property [lindex $points end] arrival]
+                     - [get_property [lindex $points 0] arrival]}]
+    lappend delays [list $delay [cell_of [get_property $path_end endpoint]]]
+  }
+  if { [llength $delays] == 0 } {
+    error "no APB read path at $corner"
+  }
+  # slack order among equal delays
+  return [lsort -real -index 0 [expr {$kind == "max" ? "-decreasing" : "-increasing"}] $delays]
+}
+
+set apb_read {}
+if { $::env(DESIGN_NAME) == "trg_csr_flat" } {
+  set in_width [llength [get_ports in_bits*]]
+  set out_width [llength [get_ports out_bits*]]
+  set from {}
+  for { set bit [expr {$in_width - 15}] } { $bit < $in_width } { incr bit } {
+    lappend from {*}[get_pins -quiet "in_q\[$bit\]*/CLK"]
+  }
+  set to {}
+  for { set bit [expr {$out_width - 34}] } { $bit < $out_width } { incr bit } {
+    if { $bit != $out_width - 33 } {
+      lappend to {*}[get_pins -quiet "out_bits\[$bit\]*/D"]
+    }
+  }
+
+  report_checks -path_delay min_max -corner WC -from $from -to $to \
+    -fields {slew cap fanout} -digits 1 > $report_dir/apb_read.rpt
+  report_checks -path_delay min_max -corner BC -from $from -to $to \
+    -fields {slew cap fanout} -digits 1 >> $report_dir/apb_read.rpt
+
+  foreach corner {WC BC} {
+    set longest [lindex [data_delays max $corner $from $to] 0]
+    lappend apb_read [format "apb_read_max_[string tolower $corner] %.1f" [lindex $longest 0]]
+    if { $corner == "WC" } {
+      regexp {\[([0-9]+)\]} [lindex $longest 1] -> bit
+      set bit [expr {$bit - $out_width + 32}]
+      lappend apb_read [expr {$bit < 0 ? "apb_read_end pslverr" : "apb_read_end prdata\[$bit\]"}]
+    }
+    set shortest [lindex [data_delays min $corner $from $to] 0]
+    lappend apb_read [format "apb_read_min_[string tolower $corner] %.1f" [lindex $shortest 0]]
+  }
+}
+
 set summary [open $report_dir/sta.txt w]
 puts $summary "cells $all_cells"
 puts $summary "unit_cells $unit_cells"
@@ -87,4 +140,7 @@ puts $summary [format "worst_slack %.1f" [sta::time_sta_ui [sta::worst_slack_cmd
 puts $summary [format "tns %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
 puts $summary "worst_start $worst_start"
 puts $summary "worst_end $worst_end"
+foreach line $apb_read {
+  puts $summary $line
+}
 close $summary

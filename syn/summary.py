@@ -5,6 +5,8 @@ import os
 import re
 import sys
 
+APB_READ = ("apb_read_max_wc", "apb_read_max_bc", "apb_read_min_wc", "apb_read_min_bc")
+
 PNR_STAGES = [
     ("floorplan", "2_floorplan.odb", ["floorplan"]),
     ("place", "3_place.odb", ["detailedplace"]),
@@ -64,6 +66,7 @@ def synth_table(syn_dir, units):
     failed = []
     rows = []
     paths = []
+    reads = []
     for unit in units:
         unit_dir = os.path.join(syn_dir, unit)
         lanes = lanes_of(unit_dir)
@@ -73,7 +76,7 @@ def synth_table(syn_dir, units):
             with open(os.path.join(unit_dir, "sta.txt")) as report:
                 for line in report:
                     key, value = line.split()
-                    if key.startswith("worst_") and key != "worst_slack":
+                    if key.endswith(("_start", "_end")):
                         names[key] = value
                     else:
                         fields[key] = number(value)
@@ -83,6 +86,14 @@ def synth_table(syn_dir, units):
             for key in ("worst_start", "worst_end"):
                 if key not in names:
                     raise ValueError(key)
+            if unit == "trg_csr":
+                for key in APB_READ:
+                    if key not in fields:
+                        raise ValueError(key)
+                if "apb_read_end" not in names:
+                    raise ValueError("apb_read_end")
+                if os.path.getsize(os.path.join(unit_dir, "apb_read.rpt")) == 0:
+                    raise ValueError("empty apb_read.rpt")
             if fields["unit_cells"] <= 0:
                 raise ValueError("no cells")
             if os.path.getsize(os.path.join(unit_dir, "paths.rpt")) == 0:
@@ -99,12 +110,20 @@ def synth_table(syn_dir, units):
                      "%.1f" % fields["tns"], clock(synth_wall), clock(sta_wall),
                      "%.0f" % max(synth_peak, sta_peak), os.path.join(unit_dir, "paths.rpt")))
         paths.append((unit, names["worst_start"], names["worst_end"]))
+        if unit == "trg_csr":
+            reads.append([unit] + ["%.1f" % fields[key] for key in APB_READ]
+                         + [names["apb_read_end"]])
     header = ("unit", "lanes", "cells", "per_lane", "area_um2", "wns_ps", "tns_ps",
               "synth_wall", "sta_wall", "peak_mb", "paths")
     print_columns([header] + rows)
     if paths:
         print()
         print_columns([("unit", "worst_start", "worst_end")] + paths)
+    if reads:
+        print()
+        print("APB read path, register output to register input")
+        print_columns([("unit", "max_wc_ps", "max_bc_ps", "min_wc_ps", "min_bc_ps", "max_end")]
+                      + reads)
     if failed:
         print("synth failed or unparsable: " + " ".join(failed))
         return 1

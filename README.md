@@ -179,10 +179,8 @@ failing test named below is in that list.
 - Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
   test, because the fault changes only reinitialization requests that the
   lock machine never makes.
-- The APB read path (`paddr`, `psel` and `pwrite` to `prdata`, and
-  `penable` to `pslverr`) is combinational and has been timed only between
-  the registers of the unit wrapper, so its share of the port delay budget
-  is not measured.
+- The APB read path is timed before placement only, so its wire delay and
+  the delay of the bus outside the block are not measured.
 - No `make synth` or `make pnr` figure includes the reset network, because
   both resets are false paths, so the system must drive them from flops
   clocked by `clk`.
