@@ -262,8 +262,8 @@ the others with ``SYN_CORES=2``.
      - ``-``
      - 1,188
      - 824.9
-     - 0:01:01
-     - 317 MB
+     - 0:00:40
+     - 379 MB
      - ``make synth SYN_UNITS=trg_csr``
 
 Every unit is synthesized and timed on its own, so the command of a row
