@@ -293,8 +293,9 @@ job server (``MUTANT_JOBS`` wide) in three steps:
    on a model of its own.
 3. Each row runs its test, on the shared model with its own number or on
    its own model. Rows with the status ``equivalent`` are proved instead by
-   the SymbiYosys or eqy configuration that the row names, against the
-   unmutated tree.
+   the SymbiYosys configuration that the row names, against the unmutated
+   tree. A configuration whose tasks ``sby --dumptasks`` cannot list leaves
+   its row unproved.
 
 A mutant counts as killed only when its test reports a failure, which
 includes the cycle watchdog of the testbench and every assertion. A build

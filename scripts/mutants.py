@@ -6,7 +6,7 @@ draw N    appends N rows to dv/mutants.tsv: lines drawn once with shuf,
 run       applies every row of the units listed in dv/mutants_units.txt to
           a copy of the tree, alone or with other rows behind a run-time
           selector, and runs the row's test against it; a row with the
-          status equivalent is proved by eqy or sby instead
+          status equivalent is proved by sby instead
 """
 import argparse
 import os
@@ -285,54 +285,60 @@ def test_of(row):
             " ".join(fields[3].split(",")) if len(fields) > 3 else "+WORDS=512")
 
 
-# An equivalence proof of the unmutated and the mutated tree, by eqy with the
-# configuration dv/equiv/NAME.eqy for the test field eqy:NAME, or by sby with
-# dv/equiv/NAME.sby for sby:NAME. A configuration that does not read the
-# mutated file from the mutated tree would prove nothing about the fault, so
-# its proof is not started and the row stays unproved.
-PROVERS = ("eqy", "sby")
-
-
+# An equivalence proof of the unmutated and the mutated tree by sby with the
+# configuration dv/equiv/NAME.sby, for the test field sby:NAME. A
+# configuration that does not read the mutated file from the mutated tree
+# would prove nothing about the fault, so its proof is not started and the
+# row stays unproved.
 def proof_line(row, base, work):
-    tool, name = row["test"].split(":", 1)
-    with open(os.path.join(base, "dv", "equiv", f"{name}.{tool}")) as f:
+    name = row["test"].split(":", 1)[1]
+    with open(os.path.join(base, "dv", "equiv", f"{name}.sby")) as f:
         config = f.read()
     if "GATE/" + row["file"] not in config:
         with open(work + ".out", "w") as f:
-            f.write(f"{tool}:{name} does not read GATE/{row['file']}\n")
+            f.write(f"sby:{name} does not read GATE/{row['file']}\n")
         return "\t@true\n"
-    with open(f"{work}.{tool}", "w") as f:
+    with open(f"{work}.sby", "w") as f:
         f.write(config.replace("GOLD", base).replace("GATE", work))
-    command = f"eqy -f -d {work}.eqy.d {work}.eqy"
-    if tool == "sby":
-        command = sby_command(f"{work}.sby")
+    command, problem = sby_command(f"{work}.sby")
+    if command is None:
+        with open(work + ".out", "w") as f:
+            f.write(f"sby --dumptasks {work}.sby failed\n{problem}\n")
+        return "\t@true\n"
     return (f"\t-cd {os.path.dirname(work)} && {{ timeout -k 30 {PROOF_SECONDS} {command} "
-            f"> {work}.out 2>&1; echo \"{tool} exit status $$?\" >> {work}.out; }}\n")
+            f"> {work}.out 2>&1; echo \"sby exit status $$?\" >> {work}.out; }}\n")
 
 
 # Each task of an sby configuration runs in a sby of its own, one process at
 # a time and outside the job server. Once an engine has failed, sby keeps the
 # job slot of the engine that it stops, and a later task of the same sby
-# then waits for a slot forever.
+# then waits for a slot forever. A configuration whose tasks cannot be listed
+# gets no command, because a single sby over its tasks could stall that way.
 def sby_command(config):
-    tasks = subprocess.run(["sby", "--dumptasks", config], capture_output=True,
-                           text=True).stdout.split() or [""]
+    try:
+        listed = subprocess.run(["sby", "--dumptasks", config], capture_output=True,
+                                text=True)
+    except OSError as error:
+        return None, str(error)
+    if listed.returncode != 0:
+        return None, listed.stderr.strip()
+    tasks = listed.stdout.split() or [""]
     runs = [f"env -u MAKEFLAGS -u MFLAGS sby -j 1 -f -d {config}.d{'_' + task if task else ''} "
             f"{config} {task} || status=1" for task in tasks]
-    return f"sh -c 'status=0; {'; '.join(runs)}; exit $$status'"
+    return f"sh -c 'status=0; {'; '.join(runs)}; exit $$status'", ""
 
 
-# Proved means that every DONE line of the prover, one for each sby task,
-# reports a pass and that it exited with status 0. A failure, an error, an
-# undecided result, a crash or a time-out leaves the row unproved.
-def proof_verdict(tool, out):
+# Proved means that every DONE line of sby, one for each task, reports a
+# pass and that it exited with status 0. A failure, an error, an undecided
+# result, a crash or a time-out leaves the row unproved.
+def proof_verdict(out):
     lines = tail(out, 10**6)
     done = [l for l in lines if " DONE " in l]
-    status = [l for l in lines if l.startswith(f"{tool} exit status ")]
+    status = [l for l in lines if l.startswith("sby exit status ")]
     proved = (bool(done) and all("DONE (PASS" in l for l in done)
-              and status == [f"{tool} exit status 0"])
+              and status == ["sby exit status 0"])
     verdict = "proved equivalent" if proved else "not proved equivalent"
-    if status and status[-1] in (f"{tool} exit status 124", f"{tool} exit status 137"):
+    if status and status[-1] in ("sby exit status 124", "sby exit status 137"):
         verdict += f" (time-out after {PROOF_SECONDS} s)"
     return proved, verdict
 
@@ -478,7 +484,7 @@ def run_rows(rows, build, cache, jobs):
     archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
                              check=True).stdout
     for name in os.listdir(build):
-        if name.endswith((".out",) + tuple("." + tool for tool in PROVERS)):
+        if name.endswith((".out", ".sby")):
             os.remove(os.path.join(build, name))
     logs = os.path.join(build, "logs")
     shutil.rmtree(logs, ignore_errors=True)
@@ -505,7 +511,7 @@ def run_rows(rows, build, cache, jobs):
             verdicts[row["id"]] = "line gone"
             continue
         lines[row["id"]] = index + 1
-        if row["test"].split(":", 1)[0] in PROVERS:
+        if row["test"].split(":", 1)[0] == "sby":
             proofs.append(row)
             continue
         choice = selection(row, text, index)
@@ -605,7 +611,7 @@ def run_rows(rows, build, cache, jobs):
 
     for row in proofs:
         out = os.path.join(build, row["id"] + ".out")
-        proved, verdicts[row["id"]] = proof_verdict(row["test"].split(":", 1)[0], out)
+        proved, verdicts[row["id"]] = proof_verdict(out)
         if not proved:
             details[row["id"]] = (out, tail(out))
     for row in own + [row for _, members in shared.values() for row in members]:
