@@ -372,13 +372,24 @@ package trg_tests_spec_pkg;
       expect_pending(1'b0, what);
     endtask
 
-    task test_tables_edge();
+    task start_bps_run();
       sf_words = words_at_16(8);
       est_mode = EST_BPS;
       trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
       trg_channel_set_point(channel, 1, 4 * sf_words);
       start_modes();
       run_words(3 * sf_words);
+    endtask
+
+    task finish_bps_run();
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    task test_tables_edge();
+      start_bps_run();
       quiet_register_port();
       stream.running = 1'b0;
       active_offset = offset;
@@ -410,12 +421,7 @@ package trg_tests_spec_pkg;
     task test_commit_meet();
       bit [31:0] data;
       sampled_t  s;
-      sf_words = words_at_16(8);
-      est_mode = EST_BPS;
-      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
-      trg_channel_set_point(channel, 1, 4 * sf_words);
-      start_modes();
-      run_words(3 * sf_words);
+      start_bps_run();
       quiet_register_port();
 
       // a read at the commit edge returns the values from before it
@@ -552,22 +558,6 @@ package trg_tests_spec_pkg;
       if (data != expected) fail($sformatf("%s: %h reads %h, expected %h", what, addr, data, expected));
     endtask
 
-    task apb_start();
-      sf_words = words_at_16(8);
-      est_mode = EST_BPS;
-      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
-      trg_channel_set_point(channel, 1, 4 * sf_words);
-      start_modes();
-      run_words(3 * sf_words);
-    endtask
-
-    task apb_finish();
-      reading = 1'b1;
-      run_words(2 * sf_words);
-      drain();
-      check_ber_zero(1);
-    endtask
-
     // transfers within the protocol whose strobes or data are unusual
     task test_apb_strobes();
       bit [31:0] value;
@@ -577,7 +567,7 @@ package trg_tests_spec_pkg;
       bit [11:0] read_only[] = '{REG_ID, REG_STATUS, REG_FREQ, REG_SLIPS_X, REG_SUPERFRAMES,
                                  REG_PILOT_POWER, REG_ERROR_POWER};
       bit [11:0] unmapped[] = '{12'h034, 12'h05c, 12'h068, 12'h070, 12'hffc};
-      apb_start();
+      start_bps_run();
 
       // SNAPSHOT and CLEAR without pstrb[0] do nothing
       read_counters(counters);
@@ -620,14 +610,14 @@ package trg_tests_spec_pkg;
         end
       end
       expect_named("ID", hdr("ID_VALUE"), "after writes to read-only offsets");
-      apb_finish();
+      finish_bps_run();
     endtask
 
     // bus sequences outside the protocol, with the outcomes of the interface chapter
     task test_apb_sequences();
       bit [31:0] value;
       bit [31:0] data;
-      apb_start();
+      start_bps_run();
 
       // the checker's bus order assertions expect a compliant master
       vif.bus_order_checks = 1'b0;
@@ -714,7 +704,7 @@ package trg_tests_spec_pkg;
       expect_value(REG_LOOP_INIT, value & 32'h0000_ffff, "strobes changed in the access phase");
       reg_write(REG_LOOP_INIT, 0);
       vif.bus_order_checks = 1'b1;
-      apb_finish();
+      finish_bps_run();
     endtask
 
     // LOCK with the reserved WIN_LOG2, LOSS_RUN and LOCK_RUN codes through a
