@@ -417,6 +417,15 @@ package trg_tests_spec_pkg;
       data = value;
     endtask
 
+    // a commit of a new offset, requested while superframe starts are held
+    task commit_offset_held(int value);
+      stream.hold_sof = 1'b1;
+      offset = value;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      channel_follow();
+    endtask
+
     // collisions of the interface chapter that no other test drives
     task test_commit_meet();
       bit [31:0] data;
@@ -425,39 +434,23 @@ package trg_tests_spec_pkg;
       quiet_register_port();
 
       // a read at the commit edge returns the values from before it
-      stream.hold_sof = 1'b1;
-      offset = 3;
-      reg_write(REG_MODE, mode_word());
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      channel_follow();
+      commit_offset_held(3);
       read_at_sof(REG_CTRL, data);
       if (data != 1) fail($sformatf("CTRL %h read at the commit edge", data));
       if (model_pending()) fail("read and commit: the model did not commit");
       run_words(sf_words);
-      stream.hold_sof = 1'b1;
-      offset = 6;
-      reg_write(REG_MODE, mode_word());
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      channel_follow();
+      commit_offset_held(6);
       read_at_sof(REG_STATUS, data);
       if (field("STATUS_COMMIT_PENDING", data) != 1 || field("STATUS_TABLES_READY", data) != 1)
         fail($sformatf("STATUS %h read at the commit edge", data));
       run_words(sf_words);
-      stream.hold_sof = 1'b1;
-      offset = 10;
-      reg_write(REG_MODE, mode_word());
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      channel_follow();
+      commit_offset_held(10);
       read_at_sof(REG_MODE, data);
       if (data != mode_word()) fail($sformatf("MODE %h read at the commit edge", data));
       run_words(sf_words);
 
       // COMMIT written at the edge of a commit: taken, and the request stays
-      stream.hold_sof = 1'b1;
-      offset = 14;
-      reg_write(REG_MODE, mode_word());
-      reg_write(REG_CTRL, 32'h1, 4'h1);
-      channel_follow();
+      commit_offset_held(14);
       write_at_sof("CTRL", 32'h1, "COMMIT at a commit");
       expect_pending(1'b1, "COMMIT at a commit");
       stream.hold_sof = 1'b1;
