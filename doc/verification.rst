@@ -572,6 +572,40 @@ Test plan
      - Offsets of +/-250 and +/-200 MHz with the loop started at the clamp.
        FREQ never passes +/-FMAX, and its mean lies within 0.2 MHz of the
        clamp.
+   * - ``spec_event_meet``
+     - Requests of the register file at the edge at which a closed lock
+       window turns STATUS.LOCK, with lock windows of at least 16 words and
+       LOSS_RUN and LOCK_RUN of 1. All-zero superframes take the lock away
+       and the signal brings it back. The edge is found ahead by a copy of
+       the model that runs the planned words first. SNAPSHOT, CLEAR and both
+       in one write meet a lock loss, a read of STATUS meets a return, and
+       ``presetn`` meets a loss and a return, each checked on the LOSSES
+       counter, STATUS and the power registers as the interface chapter
+       gives them. CLEAR written between two reads of each power register
+       and before a read of the LOSSES snapshot must leave all three.
+   * - ``spec_reset_sof``
+     - ``presetn`` at the edge that accepts the first superframe start after
+       ``rst_n``, which sets STATUS.FRAMED and loses the superframe count,
+       with a read of STATUS at that edge. Then both resets at a superframe
+       start with a commit request pending, after which no request is
+       pending, MODE holds its default and no superframe is counted.
+   * - ``spec_rst_n_port``
+     - The register port through ``rst_n`` held for two superframe lengths
+       and about 25 transfers, with traffic running into it. STATUS reads 0
+       in LOCK, FRAMED and TABLES_READY and FREQ reads 0. The counters and the power registers
+       keep their values and count nothing, CLEAR zeroes the counters and
+       leaves the snapshot and the power registers, and shadow writes and a
+       commit request land and are committed after the reset.
+   * - ``spec_tables_writes``
+     - With a commit pending and the jump tables ready, writes of BPS, the
+       seeds, LOOP, LOOP_INIT, LOCK, SLIP and CTRL, writes to read-only
+       offsets and to offsets that differ from MODE or LFSR_TAPS above bit
+       6, reads of MODE and LFSR_TAPS, and MODE and LFSR_TAPS writes with
+       ``psel`` low in the access phase, each followed by a read of STATUS
+       that must show the tables ready. The next superframe start commits.
+       A held LFSR_TAPS write then restarts the engine at every edge, and
+       STATUS is read back to back until the tables are ready again. The
+       bus order assertions are held off for the sequences outside APB4.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter

@@ -1,8 +1,9 @@
 DV_TB_EXTRA += dv/tb/trg_tests_spec.sv
 
 # label, test, seed, plusargs; run with the main list on the model of DV_LANES.
-# spec_apb_sequences drives bus sequences outside the protocol, so it holds
-# the bus order assertions of the trg_csr checker off while it does.
+# spec_apb_sequences and spec_tables_writes drive bus sequences outside the
+# protocol, so they hold the bus order assertions of the trg_csr checker off
+# while they do.
 DV_TESTS += \
 	spec_reset_defaults:spec_reset_defaults:401: \
 	spec_presetn_keep:spec_presetn_keep:402: \
@@ -13,4 +14,8 @@ DV_TESTS += \
 	spec_lock_reserved:spec_lock_reserved:406: \
 	spec_format_reserved:spec_format_reserved:407: \
 	spec_freq_limit:spec_freq_limit:408: \
-	spec_random_init:spec_reset_defaults:409:+verilator+rand+reset+2,+verilator+seed+409
+	spec_random_init:spec_reset_defaults:409:+verilator+rand+reset+2,+verilator+seed+409 \
+	spec_event_meet:spec_event_meet:411: \
+	spec_reset_sof:spec_reset_sof:412: \
+	spec_rst_n_port:spec_rst_n_port:413: \
+	spec_tables_writes:spec_tables_writes:414:

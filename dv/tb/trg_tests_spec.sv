@@ -5,6 +5,7 @@ package trg_tests_spec_pkg;
   import trg_tests_modes_pkg::*;
   import trg_stream_pkg::*;
   import trg_tests_perf_pkg::K_FO;
+  import trg_tests_commit_pkg::trg_model_copy;
 
   localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
   localparam bit [31:0] DEFAULT_SEED_X = 32'h0000_0001;
@@ -24,6 +25,23 @@ package trg_tests_spec_pkg;
     bit [3:0]  strb;
   } sampled_t;
 
+  // one edge of stimulus drawn ahead, so that a copy of the model can run it first
+  typedef struct {
+    bit    valid;
+    bit    sof;
+    data_t data;
+    int    index;
+  } planned_t;
+
+  // a transfer placed to complete at an offset into the planned edges
+  typedef struct {
+    int        at;
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [31:0] got;
+  } access_t;
+
   class trg_spec_test extends trg_mode_test;
     // last edge that restarted the jump engine, and what the last edges held
     longint   trigger_edge = -100;
@@ -34,6 +52,12 @@ package trg_tests_spec_pkg;
     int        active_offset;
     bit [31:0] active_seed_x = DEFAULT_SEED_X;
 
+    // planned edges, with the transfers and resets placed on them
+    planned_t  planned[$];
+    access_t   accesses[$];
+    int        presetn_at = -1;
+    int        rst_n_at = -1;
+
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
     endfunction
@@ -41,7 +65,8 @@ package trg_tests_spec_pkg;
     static function bit handles(string name);
       return name inside {"spec_reset_defaults", "spec_presetn_keep", "spec_tables_edge",
                           "spec_commit_meet", "spec_apb_strobes", "spec_apb_sequences", "spec_lock_reserved",
-                          "spec_format_reserved", "spec_freq_limit"};
+                          "spec_format_reserved", "spec_freq_limit", "spec_event_meet", "spec_reset_sof",
+                          "spec_rst_n_port", "spec_tables_writes"};
     endfunction
 
     // edges
@@ -843,6 +868,619 @@ package trg_tests_spec_pkg;
       drain();
     endtask
 
+    // planned edges
+
+    function void plan_start();
+      planned.delete();
+      accesses.delete();
+      presetn_at = -1;
+      rst_n_at = -1;
+    endfunction
+
+    // the channel's next superframes, drawn now while it waits at a superframe start
+    function void plan_channel(int superframes);
+      data_t    data;
+      pilot_t   pilot;
+      int       sof;
+      planned_t edge_plan;
+      for (int w = 0; w < superframes * sf_words; w++) begin
+        edge_plan.index = trg_channel_next(channel, data, sof, pilot);
+        edge_plan.valid = 1'b1;
+        edge_plan.sof   = sof[0];
+        edge_plan.data  = data;
+        if (w % sf_words == 0 && !sof[0]) fail("the channel is not at a superframe start");
+        planned.push_back(edge_plan);
+      end
+    endfunction
+
+    // whole superframes of all-zero words in place of the channel's, so its framing carries on after them
+    function void plan_zero(int superframes);
+      planned_t edge_plan;
+      for (int w = 0; w < superframes * sf_words; w++) begin
+        edge_plan.index = -1;
+        edge_plan.valid = 1'b1;
+        edge_plan.sof   = w % sf_words == 0;
+        edge_plan.data  = '0;
+        planned.push_back(edge_plan);
+      end
+    endfunction
+
+    function void plan_idle(int edges);
+      planned_t edge_plan;
+      edge_plan.index = -1;
+      edge_plan.valid = 1'b0;
+      edge_plan.sof   = 1'b0;
+      edge_plan.data  = '0;
+      repeat (edges) planned.push_back(edge_plan);
+    endfunction
+
+    function void place(int at, bit write, bit [11:0] addr, bit [31:0] data = 0);
+      access_t access;
+      if (at < 1) fail($sformatf("a transfer placed at edge offset %0d has no setup phase", at));
+      foreach (accesses[k])
+        if (accesses[k].at > at - 2 && accesses[k].at < at + 2)
+          fail($sformatf("transfers placed at edge offsets %0d and %0d overlap", accesses[k].at, at));
+      access.at    = at;
+      access.write = write;
+      access.addr  = addr;
+      access.data  = data;
+      access.got   = 0;
+      accesses.push_back(access);
+    endfunction
+
+    function bit [31:0] got_at(int at);
+      foreach (accesses[k]) if (accesses[k].at == at && !accesses[k].write) return accesses[k].got;
+      fail($sformatf("no read was placed at edge offset %0d", at));
+      return 0;
+    endfunction
+
+    function bit model_locked();
+      return trg_model_read(model, int'(REG_STATUS)) & 32'h1;
+    endfunction
+
+    // A copy of the model runs the planned edges, from the next one on,
+    // without the transfers and resets placed on them. Returns the offset
+    // of the first edge after which its STATUS.LOCK reads as given, or -1.
+    function int lock_edge(bit locked);
+      chandle copy = trg_model_copy(model);
+      int     found = -1;
+      foreach (planned[t]) begin
+        trg_model_edge(copy, 1, 1, int'(planned[t].valid), int'(planned[t].sof), planned[t].data, 0, 0, 0, 0);
+        if ((trg_model_read(copy, int'(REG_STATUS)) & 32'h1) == 32'(locked)) begin
+          found = t;
+          break;
+        end
+      end
+      trg_model_free(copy);
+      return found;
+    endfunction
+
+    // Drives the planned edges from the next one on, with the placed
+    // transfers and resets, and then one idle edge. The stream is left
+    // waiting at the channel's next superframe start.
+    task play();
+      longint first = next_edge();
+      int     last = planned.size() - 1;
+      bit     reset_seen = presetn_at >= 0 || rst_n_at >= 0;
+      foreach (accesses[k]) if (accesses[k].at > last) last = accesses[k].at;
+      if (presetn_at > last) last = presetn_at;
+      if (rst_n_at > last) last = rst_n_at;
+      apb_busy = 1'b1;
+      for (int t = 0; t <= last + 1; t++) begin
+        if (t > 0) settle();
+        if (next_edge() != first + t) fail($sformatf("planned edge %0d driven for edge %0d", first + t, next_edge()));
+        if (t < planned.size()) begin
+          vif.in_valid = planned[t].valid;
+          vif.in_sof   = planned[t].sof;
+          vif.in_data  = planned[t].data;
+          vif.in_index = planned[t].index;
+        end else begin
+          vif.in_valid = 1'b0;
+          vif.in_sof   = 1'b0;
+          vif.in_data  = '0;
+          vif.in_index = -1;
+        end
+        vif.presetn = t != presetn_at;
+        vif.rst_n   = t != rst_n_at;
+        vif.psel    = 1'b0;
+        vif.penable = 1'b0;
+        foreach (accesses[k])
+          if (t == accesses[k].at - 1 || t == accesses[k].at) begin
+            vif.psel    = 1'b1;
+            vif.penable = t == accesses[k].at;
+            vif.pwrite  = accesses[k].write;
+            vif.paddr   = accesses[k].addr;
+            vif.pwdata  = accesses[k].data;
+            vif.pstrb   = accesses[k].write ? 4'hf : 4'h0;
+          end
+        // the read data shows from the setup phase on and is sampled before the edge
+        foreach (accesses[k])
+          if (t == accesses[k].at && !accesses[k].write) begin
+            #0.6;
+            accesses[k].got = vif.prdata;
+          end
+      end
+      apb_busy = 1'b0;
+      if (reset_seen) tables_written();
+      planned.delete();
+      stream.hold_sof = 1'b1;
+      stream.running  = 1'b1;
+    endtask
+
+    // event meets
+
+    // lock windows of at least 16 words, so that no other window closes
+    // within 16 edges of the one that turns the lock
+    function bit [31:0] meet_lock();
+      int k = 3;
+      while (words_per_window(k) < 16) k++;
+      return prep("LOCK_WIN_LOG2", k) | prep("LOCK_ERR_SHIFT", 2) | prep("LOCK_LOSS_RUN", 1) |
+             prep("LOCK_LOCK_RUN", 1);
+    endfunction
+
+    function int meet_words();
+      return words_per_window(int'(field("LOCK_WIN_LOG2", meet_lock())));
+    endfunction
+
+    task await_model_lock(string what);
+      longint limit = stream.words + 8 * sf_words + 4 * meet_words() + latency;
+      while (!model_locked()) begin
+        @(posedge vif.clk);
+        if (stream.words > limit) fail($sformatf("no lock within %0d words %s", limit, what));
+      end
+    endtask
+
+    // The lock returns on the channel's superframes or falls on all-zero
+    // ones in their place. at is the offset of the edge at which STATUS.LOCK
+    // turns, as the model decides it.
+    task lock_turn(bit locked, output int at);
+      int superframes = (4 * meet_words() + latency + 8 + sf_words - 1) / sf_words;
+      string what = locked ? "lock" : "loss of lock";
+      quiet_register_port();
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      if (model_locked() == locked) fail($sformatf("the model is already in the state of the %s", what));
+      if (locked) plan_channel(superframes);
+      else plan_zero(superframes);
+      at = lock_edge(locked);
+      if (at < 2) fail($sformatf("no %s within the %0d planned words", what, planned.size()));
+      notes.push_back($sformatf("%s at edge %0d", what, next_edge() + at));
+    endtask
+
+    // Requests of the register file meet the edge at which a closed lock
+    // window turns STATUS.LOCK: SNAPSHOT, CLEAR, both in one write, a read
+    // and presetn. The lock-loss counter shows the increment. Every read is
+    // also held to the model by the scoreboard.
+    task test_event_meet();
+      bit [31:0] counters[6];
+      bit [31:0] value;
+      bit [31:0] losses;
+      int        at;
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 24.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      note_mode($sformatf(", LOCK %h, windows of %0d words", meet_lock(), meet_words()));
+      start_modes(meet_lock());
+      await_model_lock("after the first commit");
+      run_words(sf_words);
+      quiet_register_port();
+      read_counters(counters);
+      losses = counters[4];
+
+      // SNAPSHOT and a lock loss
+      lock_turn(1'b0, at);
+      place(at, 1'b1, REG_CTRL, 32'h2);
+      place(at + 2, 1'b0, REG_LOSSES);
+      place(at + 4, 1'b0, REG_STATUS);
+      play();
+      value = got_at(at + 2);
+      if (value != losses) fail($sformatf("SNAPSHOT at a lock loss gave LOSSES %0d, %0d before it", value, losses));
+      value = got_at(at + 4);
+      if (value[0] != 1'b0) fail($sformatf("STATUS %h after the lock loss", value));
+      read_counters(counters);
+      if (counters[4] != losses + 1)
+        fail($sformatf("LOSSES %0d after a loss met by SNAPSHOT, %0d before", counters[4], losses));
+      losses = counters[4];
+
+      // a read at the edge where the lock returns, then CLEAR between two
+      // reads of each power register and a read of the snapshot
+      lock_turn(1'b1, at);
+      place(at, 1'b0, REG_STATUS);
+      place(at + 2, 1'b0, REG_STATUS);
+      place(at + 4, 1'b0, REG_PILOT_POWER);
+      place(at + 6, 1'b0, REG_ERROR_POWER);
+      place(at + 8, 1'b1, REG_CTRL, 32'h4);
+      place(at + 10, 1'b0, REG_PILOT_POWER);
+      place(at + 12, 1'b0, REG_ERROR_POWER);
+      place(at + 14, 1'b0, REG_LOSSES);
+      play();
+      value = got_at(at);
+      if (value[0] != 1'b0) fail($sformatf("STATUS %h read at the edge of the lock", value));
+      value = got_at(at + 2);
+      if (value[0] != 1'b1) fail($sformatf("STATUS %h read after the edge of the lock", value));
+      if (got_at(at + 4) == 0 || got_at(at + 6) == 0)
+        fail($sformatf("PILOT_POWER %0d ERROR_POWER %0d after a window of noisy pilots", got_at(at + 4),
+                       got_at(at + 6)));
+      if (got_at(at + 10) != got_at(at + 4) || got_at(at + 12) != got_at(at + 6))
+        fail($sformatf("CLEAR changed PILOT_POWER from %0d to %0d and ERROR_POWER from %0d to %0d", got_at(at + 4),
+                       got_at(at + 10), got_at(at + 6), got_at(at + 12)));
+      if (got_at(at + 14) != losses)
+        fail($sformatf("CLEAR changed the LOSSES snapshot from %0d to %0d", losses, got_at(at + 14)));
+      read_counters(counters);
+      if (counters[4] != 0) fail($sformatf("LOSSES %0d after CLEAR", counters[4]));
+
+      // CLEAR and a lock loss
+      lock_turn(1'b0, at);
+      place(at, 1'b1, REG_CTRL, 32'h4);
+      place(at + 2, 1'b1, REG_CTRL, 32'h2);
+      place(at + 4, 1'b0, REG_LOSSES);
+      play();
+      if (got_at(at + 4) != 0) fail($sformatf("LOSSES %0d after CLEAR at a lock loss", got_at(at + 4)));
+
+      // presetn and the window that brings the lock back
+      lock_turn(1'b1, at);
+      presetn_at = at;
+      place(at + 2, 1'b0, REG_STATUS);
+      place(at + 4, 1'b0, REG_PILOT_POWER);
+      place(at + 6, 1'b0, REG_ERROR_POWER);
+      play();
+      value = got_at(at + 2);
+      if (value[0] != 1'b1) fail($sformatf("STATUS %h after presetn at the edge of the lock", value));
+      if (got_at(at + 4) != 0 || got_at(at + 6) != 0)
+        fail($sformatf("PILOT_POWER %0d ERROR_POWER %0d after presetn at a window close", got_at(at + 4),
+                       got_at(at + 6)));
+
+      // presetn and a lock loss
+      lock_turn(1'b0, at);
+      presetn_at = at;
+      place(at + 2, 1'b0, REG_STATUS);
+      place(at + 4, 1'b1, REG_CTRL, 32'h2);
+      place(at + 6, 1'b0, REG_LOSSES);
+      place(at + 8, 1'b0, REG_ERROR_POWER);
+      play();
+      value = got_at(at + 2);
+      if (value[0] != 1'b0) fail($sformatf("STATUS %h after presetn at a lock loss", value));
+      if (got_at(at + 6) != 0 || got_at(at + 8) != 0)
+        fail($sformatf("LOSSES %0d ERROR_POWER %0d after presetn at a lock loss", got_at(at + 6), got_at(at + 8)));
+
+      // one loss counted, then SNAPSHOT and CLEAR in one write meet the next
+      lock_turn(1'b1, at);
+      play();
+      lock_turn(1'b0, at);
+      play();
+      lock_turn(1'b1, at);
+      play();
+      lock_turn(1'b0, at);
+      place(at, 1'b1, REG_CTRL, 32'h6);
+      place(at + 2, 1'b0, REG_LOSSES);
+      place(at + 4, 1'b1, REG_CTRL, 32'h2);
+      place(at + 6, 1'b0, REG_LOSSES);
+      play();
+      if (got_at(at + 2) != 1 || got_at(at + 6) != 0)
+        fail($sformatf("SNAPSHOT and CLEAR at a lock loss: snapshot %0d, then %0d; 1 and 0 expected", got_at(at + 2),
+                       got_at(at + 6)));
+
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      await_model_lock("after the last loss");
+      run_words(2 * sf_words);
+    endtask
+
+    // presetn at the edge that accepts the first superframe start after
+    // rst_n, then both resets at a superframe start with a request pending
+    task test_reset_sof();
+      bit [31:0] counters[6];
+      bit [31:0] value;
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 24.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      note_mode();
+      start_modes();
+      run_words(3 * sf_words);
+      quiet_register_port();
+      read_counters(counters);
+      if (counters[5] == 0) fail("no superframe counted");
+
+      // rst_n with the channel held at a superframe start
+      hold_at_sof();
+      stream.running = 1'b0;
+      vif.rst_n = 1'b0;
+      settle();
+      vif.rst_n = 1'b1;
+      tables_written();
+      reg_read(REG_STATUS, value);
+      if (field("STATUS_FRAMED", value) != 0) fail($sformatf("STATUS %h after rst_n", value));
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      plan_idle(2);
+      plan_channel(1);
+      presetn_at = 2;
+      place(2, 1'b0, REG_STATUS);
+      place(4, 1'b0, REG_STATUS);
+      place(6, 1'b1, REG_CTRL, 32'h2);
+      place(8, 1'b0, REG_SUPERFRAMES);
+      play();
+      value = got_at(2);
+      if (field("STATUS_FRAMED", value) != 0)
+        fail($sformatf("STATUS %h read at the edge of the first superframe start", value));
+      value = got_at(4);
+      if (field("STATUS_FRAMED", value) != 1)
+        fail($sformatf("STATUS %h after presetn at the first superframe start", value));
+      if (got_at(8) != 0)
+        fail($sformatf("SUPERFRAMES %0d after presetn at a superframe start, 0 expected", got_at(8)));
+      stream.hold_sof = 1'b0;
+      run_words(2 * sf_words);
+
+      // both resets at a superframe start: the shadow set, the request and the framing are gone
+      quiet_register_port();
+      stream.hold_sof = 1'b1;
+      offset = 9;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      expect_pending(1'b1, "before both resets");
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      plan_idle(2);
+      plan_channel(1);
+      presetn_at = 2;
+      rst_n_at = 2;
+      place(4, 1'b0, REG_CTRL);
+      place(6, 1'b0, REG_STATUS);
+      place(8, 1'b0, REG_MODE);
+      place(10, 1'b1, REG_CTRL, 32'h2);
+      place(12, 1'b0, REG_SUPERFRAMES);
+      play();
+      offset = 0;
+      if (got_at(4) != 0) fail($sformatf("CTRL %h after both resets with a request pending", got_at(4)));
+      value = got_at(6);
+      if (field("STATUS_FRAMED", value) != 0 || field("STATUS_COMMIT_PENDING", value) != 0)
+        fail($sformatf("STATUS %h after both resets at a superframe start", value));
+      if (got_at(8) != default_value("MODE")) fail($sformatf("MODE %h after both resets", got_at(8)));
+      if (got_at(12) != 0) fail($sformatf("SUPERFRAMES %0d after both resets at a superframe start", got_at(12)));
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      run_words(sf_words + 2);
+      if (model_pending()) fail("a request pending after both resets");
+      run_words(2 * sf_words);
+    endtask
+
+    // last edge before the given one that restarted the jump engine, or
+    // far back when the history holds none
+    function longint restart_before(longint edge_index);
+      foreach (history[k])
+        if (history[k].index < edge_index &&
+            (!history[k].rst_n || !history[k].presetn ||
+             (history[k].write && (history[k].addr == REG_MODE || history[k].addr == REG_LFSR_TAPS))))
+          return history[k].index;
+      return edge_index - 100;
+    endfunction
+
+    // TABLES_READY as the interface chapter gives it for a read that
+    // completed at the last edge, which shows the value after the edge before
+    function void expect_tables(bit [31:0] status, string what);
+      sampled_t s = history[0];
+      longint   restart = restart_before(s.index);
+      bit       ready = s.index - 1 >= restart + TABLES_BUSY;
+      if (!s.done || s.write || s.addr != REG_STATUS) fail($sformatf("%s: no STATUS read at edge %0d", what, s.index));
+      if (field("STATUS_TABLES_READY", status) != 32'(ready))
+        fail($sformatf("%s: STATUS %h read at edge %0d, last restart at edge %0d", what, status, s.index, restart));
+    endfunction
+
+    task status_check(string what);
+      bit [31:0] status;
+      reg_read(REG_STATUS, status);
+      expect_tables(status, what);
+    endtask
+
+    // the register port under a long rst_n, traffic running into it
+    task test_rst_n_port();
+      bit [31:0] earlier[6];
+      bit [31:0] first[6];
+      bit [31:0] second[6];
+      bit [31:0] cleared[6];
+      bit [31:0] status;
+      bit [31:0] value;
+      bit [31:0] pilot_power;
+      bit [31:0] error_power;
+      bit [31:0] new_seed_y;
+      longint    reset_edge;
+      sampled_t  s;
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 24.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      note_mode($sformatf(", LOCK %h", meet_lock()));
+      start_modes(meet_lock());
+      await_model_lock("before rst_n");
+      run_words(2 * sf_words);
+      quiet_register_port();
+      read_counters(earlier);
+      if (earlier[5] == 0) fail("no superframe counted before rst_n");
+
+      stream.hold_sof = 1'b1;
+      settle();
+      reset_edge = next_edge();
+      vif.rst_n = 1'b0;
+      settle();
+      reg_read(REG_STATUS, status);
+      expect_tables(status, "first read under rst_n");
+      if (field("STATUS_LOCK", status) != 0 || field("STATUS_FRAMED", status) != 0)
+        fail($sformatf("STATUS %h under rst_n", status));
+      expect_value(REG_FREQ, 0, "under rst_n");
+      reg_read(REG_PILOT_POWER, pilot_power);
+      reg_read(REG_ERROR_POWER, error_power);
+      if (pilot_power == 0 || error_power == 0)
+        fail($sformatf("PILOT_POWER %0d ERROR_POWER %0d after windows of noisy pilots", pilot_power, error_power));
+
+      // counters keep their values and count nothing, commands act
+      read_counters(first);
+      if (first[5] < earlier[5])
+        fail($sformatf("SUPERFRAMES %0d under rst_n, %0d before it", first[5], earlier[5]));
+      clocks(2 * sf_words);
+      read_counters(second);
+      foreach (second[c]) begin
+        value = second[c];
+        if (value != first[c]) fail($sformatf("%s went from %0d to %0d under rst_n", counter_names[c], first[c], value));
+      end
+      reg_write(REG_CTRL, 32'h4, 4'h1);
+      value = second[5];
+      expect_value(REG_SUPERFRAMES, value, "snapshot after CLEAR under rst_n");
+      expect_value(REG_PILOT_POWER, pilot_power, "after CLEAR under rst_n");
+      expect_value(REG_ERROR_POWER, error_power, "after CLEAR under rst_n");
+      read_counters(cleared);
+      foreach (cleared[c]) begin
+        value = cleared[c];
+        if (value != 0) fail($sformatf("%s %0d after CLEAR under rst_n", counter_names[c], value));
+      end
+
+      // shadow writes and a commit request
+      new_seed_y = trg_rng_u32(setup) | 2;
+      reg_write(REG_SEED_Y, new_seed_y);
+      expect_value(REG_SEED_Y, new_seed_y, "written under rst_n");
+      offset = 13;
+      reg_write(REG_MODE, mode_word());
+      expect_value(REG_MODE, mode_word(), "written under rst_n");
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      reg_read(REG_STATUS, status);
+      expect_tables(status, "under rst_n after a MODE write");
+      if (field("STATUS_COMMIT_PENDING", status) != 1 || field("STATUS_LOCK", status) != 0 ||
+          field("STATUS_FRAMED", status) != 0)
+        fail($sformatf("STATUS %h under rst_n after COMMIT", status));
+      expect_named("ID", hdr("ID_VALUE"), "under rst_n");
+      s = sampled_at(vif.cycle - 1);
+      if (s.rst_n) fail("rst_n was released before the last access");
+      notes.push_back($sformatf("rst_n low from edge %0d to edge %0d", reset_edge, next_edge()));
+
+      // the powers are kept through the reset; no window closes before the commit
+      settle();
+      vif.rst_n = 1'b1;
+      expect_value(REG_PILOT_POWER, pilot_power, "after rst_n");
+      expect_value(REG_ERROR_POWER, error_power, "after rst_n");
+      reg_read(REG_STATUS, status);
+      expect_tables(status, "after rst_n");
+      if (field("STATUS_COMMIT_PENDING", status) != 1) fail($sformatf("STATUS %h after rst_n", status));
+      tables_written();
+      seed_y = new_seed_y;
+      channel_follow();
+      trg_channel_set_point(channel, 1, 2 * sf_words);
+      stream.hold_sof = 1'b0;
+      wait_commit("request written under rst_n");
+      reading = 1'b1;
+      run_words(4 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // a transfer that must leave the jump engine alone, then STATUS
+    task keep_tables(bit write, bit [11:0] addr, bit [31:0] data, bit error_expected, string what);
+      bit [31:0] rdata;
+      bit        error;
+      access(write, addr, data, 4'hf, rdata, error);
+      if (error != error_expected) fail($sformatf("%s: pslverr %0d", what, error));
+      status_check(what);
+    endtask
+
+    // Only writes of MODE and LFSR_TAPS restart the jump engine. Other
+    // writes, writes that set pslverr, reads, and MODE and LFSR_TAPS writes
+    // whose psel drops in the access phase come after the tables are ready
+    // for a pending commit, and the superframe start after them commits.
+    // A held LFSR_TAPS write restarts the engine at every edge.
+    task test_tables_writes();
+      bit [31:0] status;
+      longint    first_access;
+      longint    last_access;
+      bit        discerned;
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
+      trg_channel_set_point(channel, 1, 4 * sf_words);
+      note_mode();
+      start_modes();
+      run_words(3 * sf_words);
+
+      for (int round = 0; round < 3; round++) begin
+        quiet_register_port();
+        stream.hold_sof = 1'b1;
+        offset = (offset + 7) % spacing;
+        reg_write(REG_MODE, mode_word());
+        reg_write(REG_CTRL, 32'h1, 4'h1);
+        hold_at_sof();
+        case (round)
+          0: begin
+            seed_x = trg_rng_u32(setup) | 1;
+            seed_y = trg_rng_u32(setup) | 2;
+            keep_tables(1'b1, REG_BPS, bps_register(), 1'b0, "BPS write");
+            keep_tables(1'b1, REG_SEED_X, seed_x, 1'b0, "SEED_X write");
+            keep_tables(1'b1, REG_SEED_Y, seed_y, 1'b0, "SEED_Y write");
+            keep_tables(1'b1, REG_LOOP, loop_register(), 1'b0, "LOOP write");
+            keep_tables(1'b1, REG_LOOP_INIT, 32'(loop_init) & 32'h00ff_ffff, 1'b0, "LOOP_INIT write");
+            keep_tables(1'b1, REG_LOCK, default_value("LOCK"), 1'b0, "LOCK write");
+            keep_tables(1'b1, REG_SLIP, default_value("SLIP"), 1'b0, "SLIP write");
+            keep_tables(1'b1, REG_CTRL, 32'h3, 1'b0, "CTRL write");
+          end
+          1: begin
+            keep_tables(1'b1, REG_STATUS, 32'hffff_ffff, 1'b1, "STATUS write");
+            keep_tables(1'b1, REG_ID, trg_rng_u32(setup), 1'b1, "ID write");
+            keep_tables(1'b1, REG_SUPERFRAMES, trg_rng_u32(setup), 1'b1, "SUPERFRAMES write");
+            keep_tables(1'b1, REG_MODE | 12'h400, ~mode_word(), 1'b1, "write at MODE + 0x400");
+            keep_tables(1'b1, REG_LFSR_TAPS | 12'h800, ~taps, 1'b1, "write at LFSR_TAPS + 0x800");
+            keep_tables(1'b1, REG_MODE | 12'h080, ~mode_word(), 1'b1, "write at MODE + 0x080");
+            keep_tables(1'b0, REG_MODE, 0, 1'b0, "MODE read");
+            keep_tables(1'b0, REG_LFSR_TAPS, 0, 1'b0, "LFSR_TAPS read");
+          end
+          default: begin
+            vif.bus_order_checks = 1'b0;
+            take_bus();
+            bus(1'b1, 1'b0, 1'b1, REG_MODE, mode_word() ^ 32'h0000_0100, 4'hf);
+            bus(1'b0, 1'b1, 1'b1, REG_MODE, mode_word() ^ 32'h0000_0100, 4'hf);
+            bus(1'b1, 1'b0, 1'b1, REG_LFSR_TAPS, ~taps, 4'hf);
+            bus(1'b0, 1'b1, 1'b1, REG_LFSR_TAPS, ~taps, 4'hf);
+            give_bus();
+            status_check("MODE and LFSR_TAPS writes with psel low in the access phase");
+            vif.bus_order_checks = 1'b1;
+            expect_value(REG_MODE, mode_word(), "write with psel low in the access phase");
+            expect_value(REG_LFSR_TAPS, taps, "write with psel low in the access phase");
+          end
+        endcase
+        channel_follow();
+        stream.hold_sof = 1'b0;
+        wait_sof_sent();
+        settle();
+        if (model_pending()) fail($sformatf("round %0d: the model did not commit", round));
+        expect_pending(1'b0, $sformatf("round %0d", round));
+      end
+
+      // a held LFSR_TAPS write restarts the engine at every edge
+      quiet_register_port();
+      vif.bus_order_checks = 1'b0;
+      take_bus();
+      bus(1'b1, 1'b0, 1'b1, REG_LFSR_TAPS, taps, 4'hf);
+      first_access = next_edge() + 1;
+      repeat (5) bus(1'b1, 1'b1, 1'b1, REG_LFSR_TAPS, taps, 4'hf);
+      last_access = next_edge();
+      give_bus();
+      if (trigger_edge != last_access)
+        fail($sformatf("held LFSR_TAPS write: last restart at edge %0d, the hold ended at edge %0d", trigger_edge,
+                       last_access));
+      while (next_edge() <= last_access + TABLES_BUSY + 3) begin
+        reg_read(REG_STATUS, status);
+        expect_tables(status, "after a held LFSR_TAPS write");
+        if (history[0].index - 1 >= first_access + TABLES_BUSY && history[0].index - 1 < last_access + TABLES_BUSY)
+          discerned = 1'b1;
+      end
+      vif.bus_order_checks = 1'b1;
+      if (!discerned) fail("no STATUS read fell between the ready edges of the first and the last write");
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
     virtual task run_extra(output bit known);
       if (!handles(name)) begin
         super.run_extra(known);
@@ -864,6 +1502,10 @@ package trg_tests_spec_pkg;
         "spec_apb_sequences": test_apb_sequences();
         "spec_lock_reserved": test_lock_reserved();
         "spec_format_reserved": test_format_reserved();
+        "spec_event_meet": test_event_meet();
+        "spec_reset_sof": test_reset_sof();
+        "spec_rst_n_port": test_rst_n_port();
+        "spec_tables_writes": test_tables_writes();
         default: test_freq_limit();
       endcase
     endtask
