@@ -477,8 +477,12 @@ Test plan
        in every direction. Superframes are 32 words long (512 symbols below
        LANES = 16). Commits follow in consecutive superframes or one
        superframe apart, one cuts a sliding window of 64 symbols and one
-       repeats the active set. COMMIT is written early in the superframe, on
-       the clock before a superframe start, or on the superframe start itself.
+       repeats the active set. The seeded order is drawn again until no
+       other step acts as the set before it (window code 3 after 2 with the
+       other fields and the mode alike), because the late copy of such a
+       step can differ only by the restart. COMMIT is written early in the
+       superframe, on the clock before a superframe start, or on the
+       superframe start itself.
        The test derives the commit word of every request from the commit rule
        of the interface chapter and requires the model to commit there. A
        copy of the model that misses the commit runs beside the block for one

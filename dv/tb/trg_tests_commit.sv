@@ -30,8 +30,10 @@ package trg_tests_commit_pkg;
 
   class trg_commit_test extends trg_mode_test;
     localparam int TABLE_BUSY = 20;
+    localparam int REDRAWS = 1000;
 
     step_t  plan[$];
+    int     draws;
     string  steps_text[$];
     longint planned_commits[$];
     longint model_commits[$];
@@ -210,6 +212,22 @@ package trg_tests_commit_pkg;
       end
     endfunction
 
+    // what the datapath does with a set, with the reserved codes folded into
+    // the codes they act as and the BPS fields dropped in pilot only
+    static function int behaviour(int est, bit [31:0] bps);
+      int active_est = est == 3 ? EST_BLIND : est;
+      int window_code = bps[3:2] == 3 ? 2 : int'(bps[3:2]);
+      if (!is_bps(active_est)) return active_est;
+      return active_est << 8 | int'(bps[0]) | int'(bps[1]) << 1 | window_code << 2 | int'(bps[4]) << 4;
+    endfunction
+
+    // first step that acts as the one before it, or -1
+    function int first_repeat(step_t steps[$]);
+      for (int k = 1; k < steps.size(); k++)
+        if (behaviour(steps[k].est, steps[k].bps) == behaviour(steps[k-1].est, steps[k-1].bps)) return k;
+      return -1;
+    endfunction
+
     function int find_change(int from_est, int to_est, int start);
       for (int k = start; k < plan.size(); k++)
         if (plan[k-1].est == from_est && plan[k].est == to_est) return k;
@@ -232,8 +250,6 @@ package trg_tests_commit_pkg;
         step.request = REQUEST_EARLY;
         steps.push_back(step);
       end
-      shuffle(steps);
-      foreach (steps[k]) steps[k].est = (k + shift) / 2 % 2 != 0 ? EST_BLIND : EST_BPS;
 
       // a 64-symbol sliding window cut by a commit in the next superframe,
       // and the same set committed again
@@ -245,6 +261,22 @@ package trg_tests_commit_pkg;
       step.bps = bps_code(1'b0, 1'b1, 0, 1'b0);
       plan.push_back(step);
       plan.push_back(step);
+
+      // A step that acts as the one before it (window code 3 after 2, the
+      // other fields and the mode alike) leaves a late commit with nothing to
+      // show but the restart, so the order is drawn again until none does.
+      for (draws = 1; ; draws++) begin
+        if (draws > REDRAWS) begin
+          fail($sformatf("no order of the 32 BPS register values in %0d draws without a repeated set", REDRAWS));
+          return;
+        end
+        shuffle(steps);
+        foreach (steps[k]) steps[k].est = (k + shift) / 2 % 2 != 0 ? EST_BLIND : EST_BPS;
+        steps.push_front(plan[$]);
+        at = first_repeat(steps);
+        void'(steps.pop_front());
+        if (at < 0) break;
+      end
       foreach (steps[k]) plan.push_back(steps[k]);
 
       at = find_change(EST_BPS, EST_BLIND, 4);
@@ -277,14 +309,20 @@ package trg_tests_commit_pkg;
       int    last_est = est_mode;
       bit    last_sliding = sliding;
       int    code_count = 0;
+      int    last_behaviour = behaviour(est_mode, bps_code(phases == 16, sliding, $clog2(window) - 4, joint));
+      int    repeats[$];
       foreach (plan[k]) begin
         int est = plan[k].est == 3 ? EST_BLIND : plan[k].est;
         changes[last_est][est] = 1'b1;
         if (is_bps(last_est) && last_sliding && is_bps(est)) straddled = 1'b1;
         if (is_bps(est)) codes[plan[k].bps[4:0]] = 1'b1;
+        if (behaviour(plan[k].est, plan[k].bps) == last_behaviour) repeats.push_back(k);
         last_est = est;
         last_sliding = plan[k].bps[1];
+        last_behaviour = behaviour(plan[k].est, plan[k].bps);
       end
+      if (repeats.size() != 1 || repeats[0] != 2)
+        fail($sformatf("the plan repeats the active set at steps %p, only step 2 should", repeats));
       foreach (codes[c]) code_count += codes[c];
       for (int from = 0; from < 3; from++)
         for (int to = 0; to < 3; to++)
@@ -317,7 +355,8 @@ package trg_tests_commit_pkg;
       check_plan();
       trg_channel_set_noise(channel, snr[format]);
       trg_channel_set_phase(channel, 1e6, 20e6, 0.1 * trg_rng_below(setup, 63));
-      note_mode($sformatf(", %0d steps, superframes of %0d words", plan.size(), sf_words));
+      note_mode($sformatf(", %0d steps in the order of draw %0d, superframes of %0d words", plan.size(), draws,
+                         sf_words));
       start_modes();
       written_est = est_mode;
       watching = 1'b1;
@@ -370,7 +409,8 @@ package trg_tests_commit_pkg;
         if (!late_differing.exists(model_commits[k]))
           fail($sformatf("no late copy was compared for the commit at word %0d", model_commits[k]));
         if (late_differing[model_commits[k]] == 0)
-          fail($sformatf("the commit at word %0d taken a superframe late gives the same output", model_commits[k]));
+          fail($sformatf("the commit at word %0d taken a superframe late gives the same output: %s after %s",
+                         model_commits[k], steps_text[k-1], k > 1 ? steps_text[k-2] : "the starting set"));
         if (fewest < 0 || late_differing[model_commits[k]] < fewest) fewest = late_differing[model_commits[k]];
         notes.push_back($sformatf("word %0d: %s, %0d words differ with the commit a superframe late", model_commits[k],
                                   steps_text[k-1], late_differing[model_commits[k]]));
