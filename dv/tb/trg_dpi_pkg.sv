@@ -26,6 +26,7 @@ package trg_dpi_pkg;
     chandle channel, int framed, int format, int spacing, int offset, int unsigned taps,
     int unsigned seed_x, int unsigned seed_y, int sf_words);
   import "DPI-C" function void trg_channel_set_noise(chandle channel, real snr_db);
+  import "DPI-C" function void trg_channel_set_signal(chandle channel, real gain);
   import "DPI-C" function void trg_channel_set_phase(
     chandle channel, real linewidth_hz, real offset_hz, real phase0_rad);
   import "DPI-C" function void trg_channel_set_dispersion(chandle channel, real cd_ps_nm);

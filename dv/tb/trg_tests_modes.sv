@@ -5,7 +5,6 @@ package trg_tests_modes_pkg;
   import trg_stream_pkg::*;
 
   import "DPI-C" function void trg_channel_set_step(chandle channel, longint symbol, real radians);
-  import "DPI-C" function void trg_channel_set_signal(chandle channel, real gain);
   import "DPI-C" function real trg_channel_turned(chandle channel, int point);
   import "DPI-C" function real trg_channel_outlived(chandle channel, int point);
   import "DPI-C" function real trg_channel_longest(chandle channel, int point);

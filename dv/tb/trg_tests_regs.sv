@@ -4,7 +4,6 @@ package trg_tests_regs_pkg;
 
   // macros of include/trg_cpe_regs.h, by name without the TRG_CPE_ prefix
   import "DPI-C" function int trg_header(string name, output int unsigned value);
-  import "DPI-C" function void trg_channel_set_signal(chandle channel, real gain);
 
   typedef enum int {
     FILL_ZERO,
