@@ -53,8 +53,8 @@ Architecture review
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,173 cells per lane).
        ``make pnr`` has passed for trg_csr, trg_pilot_est, trg_fo_track,
-       trg_ingress and trg_slip, and not for trg_interp, trg_comp and
-       trg_bps (known issue).
+       trg_ingress, trg_slip and trg_comp, and has not run for trg_interp
+       and trg_bps (known issue).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.

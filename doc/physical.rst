@@ -986,15 +986,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_interp``
    * - trg_comp
      - 4
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr UNIT=trg_comp``
+     - 52,968
+     - 90.4
+     - 19.0
+     - 42.5
+     - 0
+     - 1:51:53
+     - 21,193 MB
+     - output register
+     - ``make pnr UNIT=trg_comp SYN_CORES=8``
    * - trg_bps
      - 4
      - not run
@@ -1027,7 +1027,14 @@ violation and inserted no buffer. The run took 1 h 47 min on six cores of a
 machine shared with other builds. trg_slip, on eight cores of an otherwise
 idle machine, routed every one of its 20,007 signal nets with no DRC
 violation and met setup by +978.7 ps at BC. After clock tree synthesis its
-hold repair found no violation. In trg_csr the
+hold repair found no violation.
+
+trg_comp at LANES = 4 routed every one of its 49,507 nets with no DRC
+violation and met setup by +962.6 ps at BC. Placement gave 50,892 cells
+(10,839 um2) and clock tree synthesis 52,968 (11,499 um2). Global routing
+took 38 min at 1.6 GB. Detailed routing on eight threads took 51 min and
+set the peak of the run at 21,193 MB, against 2.2 GB for the final report.
+The machine ran two-job simulations beside it. In trg_csr the
 worst setup path runs from ``close_shift`` of the lock machine to the
 counters (``live``), and every one of its 8,543 signal nets is routed.
 
@@ -1054,4 +1061,7 @@ The following were not run, so no figure above stands for them:
   only the shortest APB read path is reported before placement.
 - The APB read path after placement. ``make pnr`` times it only between the
   wrapper registers, within the slack of the unit, and does not report it.
-- ``make pnr`` for trg_interp, trg_bps and trg_comp.
+- ``make pnr`` for trg_interp and trg_bps at LANES = 4. Detailed routing of
+  the 52,968-cell trg_comp peaked at 21,193 MB on eight threads, and these
+  units have 93,335 cells (trg_interp after synthesis) and about 190,000
+  (trg_bps by its cells per lane-phase), beyond the 24 GB of the machine.

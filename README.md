@@ -118,6 +118,7 @@ steps, which have run at LANES = 16 and 4.
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
+| Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
@@ -168,12 +169,11 @@ failing run of the `make test` lists named below is in that list.
   testbenches of those models do not contain them.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
-- `make pnr` has not run for trg_interp, trg_comp and trg_bps at LANES = 4,
-  because by the memory per cell of the routed units their layouts would
-  need about the 24 GB of the layout machine or more (trg_slip, 21,067
-  cells, peaked at 8.4 GB and trg_ingress, 30,091 cells, at 12.2 GB, against
-  93,335 cells of trg_interp and 60,924 of trg_comp at LANES = 4, and an
-  estimated 190,000 of trg_bps from its cells per lane-phase).
+- `make pnr` has not run for trg_interp and trg_bps at LANES = 4, because
+  trg_comp, with 52,968 cells, peaked at 21.2 GB in detailed routing on
+  eight threads, and trg_interp (93,335 cells after synthesis) and trg_bps
+  (about 190,000 by its cells per lane-phase) would pass the 24 GB of the
+  layout machine.
 - The layout of trg_csr has port delays referenced to an input register,
   because it has not been run with the constraint file of this revision,
   which takes an output register as the reference.
@@ -204,4 +204,4 @@ failing run of the `make test` lists named below is in that list.
   LANES = 256, because S = 128 acquires a step in more words there and the
   clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
 - Release 1.0 is not tagged, because `make pnr` has not passed for
-  trg_interp, trg_comp and trg_bps.
+  trg_interp and trg_bps.
