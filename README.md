@@ -172,8 +172,8 @@ failing run of the `make test` lists named below is in that list.
 - `make pnr` has not run for trg_interp and trg_bps at LANES = 4, because
   trg_comp, with 52,968 cells, peaked at 21.2 GB in detailed routing on
   eight threads, and trg_interp (93,335 cells after synthesis) and trg_bps
-  (about 190,000 by its cells per lane-phase) would pass the 24 GB of the
-  layout machine.
+  (about 190,000 by its cells per lane-phase) are estimated to need more
+  than the 24 GB of the layout machine.
 - The layout of trg_csr has port delays referenced to an input register,
   because it has not been run with the constraint file of this revision,
   which takes an output register as the reference.
