@@ -925,10 +925,10 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 27.4
      - 57.6
      - 0
-     - 0:52:38
-     - 4,511 MB
-     - input register
-     - ``make pnr UNIT=trg_csr SYN_CORES=6``
+     - 0:25:46
+     - 5,189 MB
+     - output register
+     - ``make pnr UNIT=trg_csr SYN_CORES=8``
    * - trg_pilot_est
      - 16
      - 21,078
@@ -1008,11 +1008,8 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_bps``
 
 
-The port delays column names the reference of each run. Every unit but
-trg_csr ran with the constraint file of this revision. trg_csr ran with the
-first input register as the reference, a register that is kept in that unit,
-and has not been run with the output register. Each of these units ran on
-its RTL of this revision.
+The port delays column names the reference of each run. Every unit ran
+with the constraint file and on the RTL of this revision.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
 of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
@@ -1034,9 +1031,12 @@ violation and met setup by +962.6 ps at BC. Placement gave 50,892 cells
 (10,839 um2) and clock tree synthesis 52,968 (11,499 um2). Global routing
 took 38 min at 1.6 GB. Detailed routing on eight threads took 51 min and
 set the peak of the run at 21,193 MB, against 2.2 GB for the final report.
-The machine ran two-job simulations beside it. In trg_csr the
-worst setup path runs from ``close_shift`` of the lock machine to the
-counters (``live``), and every one of its 8,543 signal nets is routed.
+The machine ran two-job simulations beside it.
+
+trg_csr routed every one of its 8,543 signal nets with no DRC violation and
+met setup by +1,091.9 ps at BC. Its worst setup path runs from
+``close_shift`` of the lock machine to the counters (``live``), and its
+worst hold path at BC from a configuration register to an output register.
 
 Not run
 -------
