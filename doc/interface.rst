@@ -713,7 +713,6 @@ small against the noise. It is not defined when ERROR_POWER is 0, when
 ERROR_POWER is not below PILOT_POWER or when either register is saturated.
 Neither sum can reach 2^32 at the largest window (WIN_LOG2 = 15), where the
 pilot power is at most 2^31 and the error power about 3.53e9, so the
-saturation keeps the registers safe against a wider window but does not act
-in operation and is not tested.
+saturation does not act in operation and is not tested.
 The pilot symbols have the power 2592, so a payload of mean symbol power Es
 at the same scale has the SNR estimate times Es / 2592.
