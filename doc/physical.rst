@@ -1061,7 +1061,13 @@ The following were not run, so no figure above stands for them:
   only the shortest APB read path is reported before placement.
 - The APB read path after placement. ``make pnr`` times it only between the
   wrapper registers, within the slack of the unit, and does not report it.
-- ``make pnr`` for trg_interp and trg_bps at LANES = 4. Detailed routing of
-  the 52,968-cell trg_comp peaked at 21,193 MB on eight threads, and these
-  units have 93,335 cells (trg_interp after synthesis) and about 190,000
-  (trg_bps by its cells per lane-phase), beyond the 24 GB of the machine.
+- ``make pnr`` for trg_interp and trg_bps at LANES = 4. Detailed routing sets
+  the peak of every layout, at 6 to 30 times the memory of any other step,
+  and its memory grows with the die area, by about 0.8 MB per um2 between
+  trg_fo_track at LANES = 4 (3,797 um2, 4,043 MB) and trg_comp (24,733 um2,
+  20,697 MiB). The thread count changes it little. trg_interp, with 93,335
+  cells after synthesis, comes to about 26 to 31 GB, and trg_bps, with about
+  190,000 cells by its cells per lane-phase, to about 53 GB, against the
+  24 GB of the machine. A core utilization of 60 % instead of 45 % lowered
+  the peak of trg_fo_track by 11 % with every check met, which is not
+  enough for either unit.

@@ -170,10 +170,10 @@ failing run of the `make test` lists named below is in that list.
 - `seq_wrap` does not run at LANES = 256, because its 65,536 words take too
   long on that model.
 - `make pnr` has not run for trg_interp and trg_bps at LANES = 4, because
-  trg_comp, with 52,968 cells, peaked at 21.2 GB in detailed routing on
-  eight threads, and trg_interp (93,335 cells after synthesis) and trg_bps
-  (about 190,000 by its cells per lane-phase) are estimated to need more
-  than the 24 GB of the layout machine.
+  detailed routing, the peak of every layout, grows by about 0.8 MB per um2
+  of die (trg_comp, 24,733 um2, peaked at 21.2 GB), which puts trg_interp at
+  about 26 to 31 GB and trg_bps at about 53 GB against the 24 GB of the
+  layout machine.
 - Mutant M15 is settled by a SymbiYosys proof of equivalence, not by a
   test, because the fault changes only reinitialization requests that the
   lock machine never makes.
