@@ -1069,6 +1069,4 @@ The following were not run, so no figure above stands for them:
   count changes it little. trg_interp, with 93,335
   cells after synthesis, comes to about 26 to 31 GB, and trg_bps, with about
   190,000 cells by its cells per lane-phase, to about 53 GB, against the
-  24 GB of the machine. A core utilization of 60 % instead of 45 % lowered
-  the peak of trg_fo_track by 11 % with every check met, which is not
-  enough for either unit.
+  24 GB of the machine.
