@@ -1062,10 +1062,10 @@ The following were not run, so no figure above stands for them:
 - The APB read path after placement. ``make pnr`` times it only between the
   wrapper registers, within the slack of the unit, and does not report it.
 - ``make pnr`` for trg_interp and trg_bps at LANES = 4. Detailed routing sets
-  the peak of every layout, at 6 to 30 times the memory of any other step,
+  the peak of every layout, at 6 to 10 times the memory of any other step,
   and its memory grows with the die area, by about 0.8 MB per um2 between
   trg_fo_track at LANES = 4 (3,797 um2, 4.1 GB, ``make pnr UNIT=trg_fo_track
-  PNR_LANES=4 SYN_CORES=2``) and trg_comp (24,733 um2, 21.2 GB). trg_interp, with 93,335
-  cells after synthesis, comes to about 26 to 31 GB, and trg_bps, with about
-  190,000 cells by its cells per lane-phase, to about 53 GB, against the
-  24 GB of the machine.
+  PNR_LANES=4 SYN_CORES=2``) and trg_comp (24,733 um2, 21.2 GB). trg_interp,
+  with 93,335 cells after synthesis, comes to about 26 to 31 GB, and
+  trg_bps, with about 190,000 cells by its cells per lane-phase, to about
+  53 GB, against the 24 GB of the machine.
