@@ -88,13 +88,16 @@ package trg_tests_spec_pkg;
         s.wdata   = vif.pwdata;
         s.strb    = vif.pstrb;
         if (s.sof) sof_edges.push_back(s.index);
-        if (!s.rst_n || !s.presetn ||
-            (s.write && s.presetn && (s.addr == REG_MODE || s.addr == REG_LFSR_TAPS)))
-          trigger_edge = s.index;
+        if (restarts(s)) trigger_edge = s.index;
         history.push_front(s);
         if (history.size() > 64) void'(history.pop_back());
       end
     endtask
+
+    // an edge that restarts the jump engine: either reset, or a MODE or LFSR_TAPS write
+    static function bit restarts(sampled_t s);
+      return !s.rst_n || !s.presetn || (s.write && (s.addr == REG_MODE || s.addr == REG_LFSR_TAPS));
+    endfunction
 
     // after settle(), the edge that samples what is driven now
     function longint next_edge();
@@ -992,6 +995,14 @@ package trg_tests_spec_pkg;
 
     // event meets
 
+    // BPS at 24 dB and 100 kHz, superframes of 16 words at LANES = 16
+    function void noisy_bps();
+      est_mode = EST_BPS;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 24.0);
+      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+    endfunction
+
     // lock windows of at least 16 words, so that no other window closes
     // within 16 edges of the one that turns the lock
     function bit [31:0] meet_lock();
@@ -1040,10 +1051,7 @@ package trg_tests_spec_pkg;
       bit [31:0] value;
       bit [31:0] losses;
       int        at;
-      est_mode = EST_BPS;
-      sf_words = words_at_16(16);
-      trg_channel_set_noise(channel, 24.0);
-      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      noisy_bps();
       note_mode($sformatf(", LOCK %h, windows of %0d words", meet_lock(), meet_words()));
       start_modes(meet_lock());
       await_model_lock("after the first commit");
@@ -1156,10 +1164,7 @@ package trg_tests_spec_pkg;
     task test_reset_sof();
       bit [31:0] counters[6];
       bit [31:0] value;
-      est_mode = EST_BPS;
-      sf_words = words_at_16(16);
-      trg_channel_set_noise(channel, 24.0);
-      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      noisy_bps();
       note_mode();
       start_modes();
       run_words(3 * sf_words);
@@ -1235,11 +1240,7 @@ package trg_tests_spec_pkg;
     // last edge before the given one that restarted the jump engine, or
     // far back when the history holds none
     function longint restart_before(longint edge_index);
-      foreach (history[k])
-        if (history[k].index < edge_index &&
-            (!history[k].rst_n || !history[k].presetn ||
-             (history[k].write && (history[k].addr == REG_MODE || history[k].addr == REG_LFSR_TAPS))))
-          return history[k].index;
+      foreach (history[k]) if (history[k].index < edge_index && restarts(history[k])) return history[k].index;
       return edge_index - 100;
     endfunction
 
@@ -1273,10 +1274,7 @@ package trg_tests_spec_pkg;
       bit [31:0] new_seed_y;
       longint    reset_edge;
       sampled_t  s;
-      est_mode = EST_BPS;
-      sf_words = words_at_16(16);
-      trg_channel_set_noise(channel, 24.0);
-      trg_channel_set_phase(channel, 100e3, 0.0, 0.3);
+      noisy_bps();
       note_mode($sformatf(", LOCK %h", meet_lock()));
       start_modes(meet_lock());
       await_model_lock("before rst_n");
@@ -1458,10 +1456,7 @@ package trg_tests_spec_pkg;
       end
       vif.bus_order_checks = 1'b1;
       if (!discerned) fail("no STATUS read fell between the ready edges of the first and the last write");
-      reading = 1'b1;
-      run_words(2 * sf_words);
-      drain();
-      check_ber_zero(1);
+      finish_bps_run();
     endtask
 
     virtual task run_extra(output bit known);
