@@ -202,7 +202,7 @@ are checked as well.
        (pilot-only AWGN penalty). The latency is 170 clocks on every word
        in every mode.
    * - Build of the LANES = 4 model and the runs, idle 8-core machine
-     - 74 s
+     - 68 s
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~
@@ -370,7 +370,7 @@ checker, proved M15 equivalent and waived M11.
    * - Machine
      - Wall time
    * - 8 cores, otherwise idle (``MUTANT_JOBS=8``)
-     - 387 s
+     - 376 s
    * - 2 cores pinned with ``taskset`` on an 8-core machine loaded with a
        layout run (``MUTANT_JOBS=2``)
      - 1,359 s

@@ -122,7 +122,7 @@ steps, which have run at LANES = 16 and 4.
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 14 min 13 s on an idle 8-core machine (6,085 CPU seconds, 2.1 GB peak), of which `make test` and `make test-unit` 390 s, `make test DV_LANES=4` 74 s and `make mutants` 387 s. 51 min 28 s on 2 cores pinned with `taskset` on a machine loaded with a layout run | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 12 min 59 s on an idle 8-core machine (5,436 CPU seconds, 2.1 GB peak), of which `make test` and `make test-unit` 333 s, `make test DV_LANES=4` 68 s and `make mutants` 376 s. 51 min 28 s on 2 cores pinned with `taskset` on a machine loaded with a layout run | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 709,742-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
