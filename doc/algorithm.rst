@@ -400,9 +400,11 @@ for each b and gives both polarizations one decision.
 Decision. The chosen phase of symbol n is the b with the smallest sum, the
 lower b winning ties, and the fine index of the symbol is a(b). In pilot-only
 mode, in unframed words and for symbols whose sums are all empty, the fine
-index is 16. Pilot lanes get a fine index like any other lane. For each pilot
-the unit reports the quadrant of the reduced and rotated (vI, vQ) at the
-pilot's fine index.
+index is 16. A pilot lane takes the fine index of the symbol before it, so
+that the pilot is judged against the same reference as the payload around it.
+A pilot on the first symbol of a restart segment keeps its own decision. For
+each pilot the unit reports the quadrant of the reduced and rotated (vI, vQ)
+at the pilot's fine index.
 
 Width selection. The widths were chosen by measuring the quantization loss,
 which is the SNR at BER 1e-2 of the bit-true model minus that of the
@@ -618,14 +620,30 @@ when its magnitude M is at least PILOT_FLOOR.
 Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
 when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
 fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
-pilot j passes the floor, c_j differs from the offset K_(j-1) in force, and
-pilot j is confirmed. Then K_j = c_j. Otherwise K_j = K_(j-1).
+pilot j passes the floor and c_j differs from the offset K_(j-1) in force.
+Then K_j = c_j. Otherwise K_j = K_(j-1). A pilot that fails the floor
+changes nothing.
 
 Location. The segment of pilot j is the symbols after pilot j - 1 up to and
 including pilot j, or from the first symbol of the restart segment for its
-first pilot. An accepted slip is located at the symbol of the segment with
-the largest ``|s(n)|``, the earliest on a tie, and at the first symbol of the
-segment when every step is 0.
+first pilot. Its largest step is the symbol of the segment with the largest
+``|s(n)|``, the earliest on a tie, or the first symbol of the segment when
+every step is 0. An accepted slip is located as follows, the first rule that
+applies deciding:
+
+1. At the first symbol of the segment, when the last pilot before j that
+   passed the floor in this restart segment accepted a slip without being
+   confirmed, c_j equals the offset in force before that slip, and the
+   largest step of the segment is below 8 (pi/8).
+2. At the largest step of the segment, when pilot j is confirmed.
+3. At pilot j itself.
+
+A pilot that is not confirmed is either wrong or followed by a second slip,
+and only the next pilot can tell which. Rule 3 therefore changes the offset
+from pilot j on, so that a right pilot ends a turn there. When the next pilot
+returns to the old offset and its segment holds no step of pi/8 or more,
+rule 1 takes the whole segment back, so a single wrong pilot turns no payload
+symbol.
 
 Quadrant. Symbol n of the segment of pilot j takes offset K_j when it lies at
 or after the location and pilot j is visible from its word. Otherwise it
@@ -638,27 +656,14 @@ of the segment at or after the location whose words see pilot j.
 
 Limits. A pilot is right when its reported quadrant Qv is the quadrant of its
 known value turned by the residual phase at the pilot (carrier phase less the
-NCO phase and the fine angle) rounded to a quarter turn. A turn that is
-present at a right pilot j, which passes the floor and is confirmed, ends
-there. The turn survives pilot j only when one of the following holds:
-
-- Pilot j is not right or fails the floor.
-- Pilot j + 1 is visible, passes the floor and is not right.
-- A second slip lies in the segment of pilot j + 1, so c_(j+1) differs from
-  c_j although both pilots are right.
-
-The requirement that no slip outlives the next pilot therefore holds only
-where none of these occurs. A pilot is not right either through noise, or
-because the fine angle of its symbol lies close to pi/4 away from the carrier
-phase modulo a quarter turn, which puts the rotated pilot close to an axis.
-With block averaging a whole block can take such an angle at low SNR. The
-unwrap does not count a jump of exactly pi/4 (delta = +/-16) as a quarter
-turn, so a block that is entered with a counted quarter turn and left with
-such a jump leaves the count a quarter turn off, which is a second slip at the
-first symbol of the next block. A turn outlives more than one pilot only
-where such pilots follow one another, for example two adjacent pilots that
-are not right and confirm a false candidate, followed by a right pilot whose
-confirming pilot lies after a second slip.
+NCO phase and the fine angle of the symbol before it) rounded to a quarter
+turn. A turn that is present before a right pilot j that passes the floor
+ends at pilot j by rule 2 or 3, unless c_j equals the offset in force, which
+needs a second turn in the same segment that takes the first one back. Noise
+can still make a turn cross a pilot: when pilot j is not right and a slip in
+its segment turns the payload by the same quarter turn as the pilot's error,
+or when rule 1 takes back a segment whose first part was right. At 8 dB and
+1 MHz these cases remain, and the verification chapter gives their count.
 
 Final derotation
 ----------------
