@@ -181,7 +181,8 @@ The slope error of word m sums the differences d of every estimate of the
 word whose predecessor estimate exists, and is valid only when those
 differences span exactly SPAN = max(LANES, S) symbols, which happens when the
 word holds LANES / S estimates all with predecessors (LANES >= S), or one
-estimate with a predecessor (LANES < S). Any other word has slope error 0.
+estimate with a predecessor (LANES < S). Any other word has slope error 0. An
+estimate belongs to the word that holds its pilot k.
 With polarization averaging on the error is::
 
     err(m) = D << (12 - log2(SPAN))
@@ -392,7 +393,9 @@ without a clamp.
 
 Averaging. Pilot lanes contribute nothing to any sum. In block mode the sum of
 symbol n is over the symbols of its block visible from n's word, the block
-being the W positions floor(n / W) * W to floor(n / W) * W + W - 1. In sliding
+being the W positions floor(n / W) * W to floor(n / W) * W + W - 1. Blocks
+are counted from the superframe start, so a superframe start ends the block
+before it. In sliding
 mode it is over the visible symbols of positions n - W/2 to n + W/2 - 1 within
 n's restart segment. W is 16, 32 or 64. Joint averaging adds the X and Y sums
 for each b and gives both polarizations one decision.
@@ -702,12 +705,12 @@ uses the lock fields carried by the word that closes it.
 
    * - Event
      - Action
-   * - LOSS_RUN consecutive bad windows while locked
+   * - LOSS_RUN or more consecutive bad windows while locked
      - Leave lock, count one lock loss, decide a loop reinitialization,
        restart the bad run.
-   * - LOSS_RUN consecutive bad windows while unlocked
+   * - LOSS_RUN or more consecutive bad windows while unlocked
      - Decide a loop reinitialization, restart the bad run.
-   * - LOCK_RUN consecutive good windows while unlocked
+   * - LOCK_RUN or more consecutive good windows while unlocked
      - Enter lock, restart the good run.
 
 LOSS_RUN and LOCK_RUN of 0 act as 1. The lock flag of word n is the state

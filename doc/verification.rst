@@ -947,6 +947,9 @@ below are wall clock with peak resident memory.
 Results
 -------
 
+Bit errors count a Gray mapping per axis, and theory is that of Gray-mapped
+square QAM.
+
 ``make perf PERF_LANES=256`` measures the slips of every averaging mode,
 DP-16QAM at 8 dB SNR and 1 MHz linewidth, over 2,020 words (about 10^6
 payload symbols over both polarizations) per run. Slips and corrected symbols

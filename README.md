@@ -96,6 +96,9 @@ verification chapter says why). Its testbench lacks the directed tests that
 the known issues list as not run at LANES = 256 and the longer throughput
 steps, which have run at LANES = 16 and 4.
 
+Bit errors count a Gray mapping per axis, and theory is that of Gray-mapped
+square QAM.
+
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256, and 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
