@@ -49,13 +49,16 @@ Running
      - Content
    * - ``make test``
      - The regression with fixed seeds on the LANES = 16 model, and on the
-       LANES = 256 model with ``DV_LANES=256``. Tests listed in
-       ``dv/known_failures.txt`` run and report but do not fail it. An entry
-       ``label@N`` excuses the run at LANES = N only, and a bare label
-       excuses the run at every lane count. A listed run that passes is
-       reported on a ``known failure passes`` line and does not fail the
-       regression. A time-out, a crash or a log without a verdict fails a
-       test even when it is listed.
+       LANES = 256 model with ``DV_LANES=256``. Each line of
+       ``dv/known_failures.txt`` names a run that fails today and the
+       failure line it prints, as a regular expression for the whole line.
+       Such a run is reported as known and does not fail the regression,
+       but a listed run that prints any other failure line fails it. An entry ``label@N``
+       holds for the run at LANES = N only, and a bare label for the run at
+       every lane count. A listed run that passes is reported on a
+       ``known failure passes`` line and does not fail the regression. A
+       time-out, a crash or a log without a verdict fails a test even when
+       it is listed.
    * - ``make coverage``
      - Functional and code coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``

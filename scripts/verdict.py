@@ -15,31 +15,35 @@ RESULT = re.compile(r"^RESULT ")
 ENTRY = re.compile(r"^([^/@]+)(?:@([0-9]+))?$")
 
 
-# An entry is a label, or label@N for the runs at LANES = N only.
+# A line of the known file is an entry, label or label@N for the runs at
+# LANES = N only, then the pattern of the failure line that it excuses.
 def read_known(path):
-    known = set()
+    known = []
     if not path:
         return known
     with open(path) as f:
         for number, line in enumerate(f, 1):
-            if line.startswith("#"):
+            if not line.strip() or line.startswith("#"):
                 continue
-            for word in line.split():
-                match = ENTRY.match(word)
-                if not match:
-                    sys.exit(f"{path}:{number}: entry '{word}' not understood")
-                known.add((match[1], int(match[2]) if match[2] else None))
+            fields = line.strip().split(None, 1)
+            match = ENTRY.match(fields[0])
+            if not match or len(fields) < 2:
+                sys.exit(f"{path}:{number}: expected a label and a failure pattern")
+            try:
+                pattern = re.compile(fields[1])
+            except re.error as error:
+                sys.exit(f"{path}:{number}: pattern not understood, {error}")
+            known.append((match[1], int(match[2]) if match[2] else None, pattern))
     return known
 
 
 # entries for the label at every lane count or at this one
 def entries(label, lanes, known):
-    return [(name, count) for name, count in known
-            if name == label and count in (None, lanes)]
+    return [entry for entry in known if entry[0] == label and entry[1] in (None, lanes)]
 
 
 def entry_text(entry):
-    name, lanes = entry
+    name, lanes, _ = entry
     return name if lanes is None else f"{name}@{lanes}"
 
 
@@ -56,9 +60,10 @@ def execute(command, log, seconds):
 
 
 # A run passes only with exit status 0, a PASS line and no failure line. A
-# known failure is excused only when the test itself reports failing; a
-# time-out, crash, missing log or log without a verdict always fails.
-def judge(status, log, known, seconds):
+# listed run is excused only when it exits with status 0 and each of its
+# failure lines matches, as a whole, a pattern of its entries. Any other
+# failure line, a time-out, crash, missing log or log without a verdict fails.
+def judge(status, log, patterns, seconds):
     if status is None:
         return "FAIL", f"time-out after {seconds} s"
     if not os.path.exists(log):
@@ -66,11 +71,14 @@ def judge(status, log, known, seconds):
     with open(log, errors="replace") as f:
         lines = f.read().splitlines()
     passed = next((l for l in lines if PASS.search(l)), None)
-    failure = next((l for l in lines if FAILURE.search(l)), None)
-    if passed and not failure and status == 0:
+    failures = [l.strip() for l in lines if FAILURE.search(l)]
+    if passed and not failures and status == 0:
         return "pass", next((l for l in lines if RESULT.search(l)), "")
-    if failure:
-        return ("known" if known else "FAIL"), failure.strip()
+    other = [l for l in failures if not any(p.fullmatch(l) for p in patterns)]
+    if other:
+        return "FAIL", other[0] + (" (not the listed failure)" if patterns else "")
+    if failures and status == 0:
+        return "known", failures[0]
     if status < 0:
         return "FAIL", f"crash, signal {-status}"
     if passed:
@@ -95,14 +103,14 @@ def run(line, logs, known, seconds):
         status = execute(command, log, seconds)
     except OSError as error:
         return "FAIL", name, f"crash, {error.strerror}", excused
-    verdict, detail = judge(status, log, bool(excused), seconds)
+    verdict, detail = judge(status, log, [entry[2] for entry in excused], seconds)
     return verdict, name, detail, excused
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("logs", help="folder for the logs and the summary")
-    parser.add_argument("--known", help="file of labels that fail today")
+    parser.add_argument("--known", help="file of runs that fail today and their failure lines")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seconds", type=int, default=1200)
     parser.add_argument("--title", default="")
@@ -130,10 +138,10 @@ def main():
 
     # A listed run that passes is reported with its entries, so that the list
     # can be cut down. It does not fail the regression.
-    stale = sorted((name, excused) for verdict, name, _, excused in results
-                   if verdict == "pass" and excused)
+    stale = sorted(((name, excused) for verdict, name, _, excused in results
+                    if verdict == "pass" and excused), key=lambda item: item[0])
     for name, excused in stale:
-        print(f"known failure passes: {name} ({', '.join(sorted(map(entry_text, excused)))})")
+        print(f"known failure passes: {name} ({', '.join(sorted(set(map(entry_text, excused))))})")
 
     counts = {v: sum(1 for r in results if r[0] == v) for v in ("pass", "known", "FAIL")}
     title = args.title + ": " if args.title else ""

@@ -129,8 +129,9 @@ steps, which have run at LANES = 16 and 4.
 
 ## Known issues
 
-Every test label in `dv/known_failures.txt` is named below, and every
-failing run of the `make test` lists named below is in that list.
+Every run in `dv/known_failures.txt` is named below, and the file gives the
+failure line that the run prints for the reason given here. Every failing
+run of the `make test` lists named below is in that list.
 
 - trg_bps misses its area budget with about 1,513 cells per lane-phase at
   LANES = 256 against a ceiling of 400, because the distance and sum widths
