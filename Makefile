@@ -1,7 +1,8 @@
 BUILD ?= build
-# Verilator and Yosys do not hold the LANES = 256 build with the complete BPS
-# in 24 GB, so they run reduced; slang elaborates the full size as well.
-LINT_LANES ?= 16 4
+# make lint runs Verilator and slang at every shipped size. The Verilator run
+# at LANES = 256 took 6 min 3 s at 6.0 GB peak. Yosys does not hold that build
+# with the complete BPS in 24 GB, so make elab runs reduced.
+LINT_LANES ?= 256 16 4
 SLANG_LANES ?= 256 16 4
 ELAB_LANES ?= 16 4
 RTL_F := rtl/trg_top.f

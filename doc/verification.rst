@@ -47,6 +47,10 @@ Running
 
    * - Target
      - Content
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the top at LANES = 256, 16 and 4.
+       Every waiver is in ``rtl/lint.vlt`` with its reason. The Verilator
+       run at LANES = 256 took 6 min 3 s at 6.0 GB peak.
    * - ``make test``
      - The regression with fixed seeds on the LANES = 16 model, and on the
        LANES = 256 model with ``DV_LANES=256``. Each line of
