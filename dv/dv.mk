@@ -85,9 +85,10 @@ DV_MAIN = $(if $(filter 256,$(DV_LANES)),$(filter-out $(addsuffix :%,$(DV_BELOW_
 DV_MAIN += $(if $(filter 64,$(DV_LANES)),$(DV_TESTS_64))
 DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))
 
-# Tests that fail today, each named in the README known issues. A listed run
-# still runs and reports but does not fail the regression. An entry label@N
-# excuses the runs at LANES = N only, a bare label every lane count.
+# Tests that fail today, each named in the README known issues with the
+# failure line that it may print. A listed run still runs and reports, and
+# fails the regression only on another failure line. An entry label@N excuses
+# the runs at LANES = N only, a bare label every lane count.
 DV_KNOWN = dv/known_failures.txt
 # runs whose label matches this extended regular expression
 DV_SELECT ?= .

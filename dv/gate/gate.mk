@@ -157,9 +157,11 @@ gate_vector_runs = '$(1) $(GATE_RUN_TIME) $(2) +verilator+rand+reset+2 +VECTORS=
 GATE_RESET_RUNS = 'gate_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp' \
 	'gate_no_reset $(GATE_RUN_TIME) vvp -n $(GATE_DIR)/reset.vvp +NO_RESET'
 
-# runs, log folder, planted label
+GATE_VECTOR_FAULT = FAIL gate vectors: [0-9]+ errors, [0-9]+ of [0-9]+ words came out
+
+# runs, log folder, planted label, its failure line
 define gate_verdict
-	@mkdir -p $(2); echo $(3) > $(2)/planted.txt
+	@mkdir -p $(2); echo '$(3) $(4)' > $(2)/planted.txt
 	@printf '%s\n' $(1) | python3 scripts/verdict.py $(2) --known $(2)/planted.txt \
 		--jobs 2 --seconds $(GATE_SECONDS) --title "gate LANES=$(GATE_LANES)"
 	@grep -q "^known $(3):" $(2)/summary || { echo "$(3) was not caught"; exit 1; }
@@ -168,12 +170,12 @@ endef
 .PHONY: gate-test gate-test-rtl gate-reset
 
 gate-test: $(GATE_DIR)/top/Vtb gate-vectors
-	$(call gate_verdict,$(call gate_vector_runs,gate_test,$<),$(GATE_DIR)/logs_test,gate_test_fault)
+	$(call gate_verdict,$(call gate_vector_runs,gate_test,$<),$(GATE_DIR)/logs_test,gate_test_fault,$(GATE_VECTOR_FAULT))
 
 gate-test-rtl: $(GATE_DIR)/rtl/Vtb gate-vectors
-	$(call gate_verdict,$(call gate_vector_runs,gate_rtl,$<),$(GATE_DIR)/logs_rtl,gate_rtl_fault)
+	$(call gate_verdict,$(call gate_vector_runs,gate_rtl,$<),$(GATE_DIR)/logs_rtl,gate_rtl_fault,$(GATE_VECTOR_FAULT))
 
 gate-reset: $(GATE_DIR)/reset.vvp
-	$(call gate_verdict,$(GATE_RESET_RUNS),$(GATE_DIR)/logs_reset,gate_no_reset)
+	$(call gate_verdict,$(GATE_RESET_RUNS),$(GATE_DIR)/logs_reset,gate_no_reset,FAIL gate_reset: [0-9]+ errors in [0-9]+ cycles after reset)
 
 gate: gate-test gate-reset
