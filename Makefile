@@ -1,6 +1,6 @@
 BUILD ?= build
 # make lint runs Verilator and slang at every shipped size. The Verilator run
-# at LANES = 256 took 6 min 3 s at 6.0 GB peak. Yosys does not hold that build
+# at LANES = 256 took 8 min 21 s at 6.0 GB peak on a shared machine. Yosys does not hold that build
 # with the complete BPS in 24 GB, so make elab runs reduced.
 LINT_LANES ?= 256 16 4
 SLANG_LANES ?= 256 16 4

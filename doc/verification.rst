@@ -50,7 +50,7 @@ Running
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the top at LANES = 256, 16 and 4.
        Every waiver is in ``rtl/lint.vlt`` with its reason. The Verilator
-       run at LANES = 256 took 6 min 3 s at 6.0 GB peak.
+       run at LANES = 256 took 8 min 21 s at 6.0 GB peak on a shared machine.
    * - ``make test``
      - The regression with fixed seeds on the LANES = 16 model, and on the
        LANES = 256 model with ``DV_LANES=256``. Each line of

@@ -59,7 +59,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang at LANES = 256, 16 and 4, with every waiver and its reason in `rtl/lint.vlt` (the Verilator run at 256 took 6 min 3 s at 6.0 GB peak) |
+| `make lint` | Verilator `-Wall` and slang at LANES = 256, 16 and 4, with every waiver and its reason in `rtl/lint.vlt` (the Verilator run at 256 took 8 min 21 s at 6.0 GB peak on a shared machine) |
 | `make elab` | Yosys reads the whole design at LANES = 16 and 4 and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Top-level regression against the bit-true C model on the LANES = 16 model (`DV_LANES=256`, `DV_LANES=64` or `DV_LANES=4` runs the main list at that size) |
 | `make coverage` | Functional coverage of the last `make test` from the `COVER` line of every passing test, and line and branch coverage of `rtl/` merged from the data each passing test writes, failing on a missed bin or under 90 % |
