@@ -1,7 +1,8 @@
 BUILD ?= build
 # make lint runs Verilator and slang at every shipped size. The Verilator run
-# at LANES = 256 took 8 min 21 s at 6.0 GB peak on a shared machine. Yosys does not hold that build
-# with the complete BPS in 24 GB, so make elab runs reduced.
+# at LANES = 256 took 8 min 21 s at 6.0 GB peak on a shared machine. Yosys
+# does not hold that build with the complete BPS in 24 GB, so make elab runs
+# reduced.
 LINT_LANES ?= 256 16 4
 SLANG_LANES ?= 256 16 4
 ELAB_LANES ?= 16 4
