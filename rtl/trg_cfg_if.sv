@@ -1,46 +1,53 @@
 interface trg_cfg_if
   import trg_pkg::*;
 ();
-  // superframe start at the input port, for the commit decision
-  logic             sof_in;
-  // active set and the commit taken by the word in the input register
+  // active set, loaded one edge after the commit word
   word_cfg_t        cfg;
-  logic             commit;
   logic [31:0]      seed_x;
   logic [31:0]      seed_y;
-  // shadow values for the jump engine
+  // shadow set and commit request
+  word_cfg_t        shadow;
+  logic [31:0]      shadow_seed_x;
+  logic [31:0]      shadow_seed_y;
   logic [31:0]      shadow_taps;
-  spacing_e         shadow_spacing;
-  logic             tables_restart;
-  logic             tables_ready;
+  logic             request;
+  // superframe start of the word in the input register
+  logic             sof_s1;
+  // jump engine: run finished, and the taps it ran on
+  logic             tables_done;
+  logic [31:0]      tables_taps;
   // reinitialization decided after word reinit_seq, applied k_lock(LANES) words later
   logic             reinit_valid;
   logic [SEQ_W-1:0] reinit_seq;
 
   modport csr(
-      input sof_in,
       output cfg,
-      output commit,
       output seed_x,
       output seed_y,
+      output shadow,
+      output shadow_seed_x,
+      output shadow_seed_y,
       output shadow_taps,
-      output shadow_spacing,
-      output tables_restart,
-      input tables_ready,
+      output request,
+      input sof_s1,
+      input tables_done,
+      input tables_taps,
       output reinit_valid,
       output reinit_seq
   );
 
   modport ingress(
-      output sof_in,
       input cfg,
-      input commit,
       input seed_x,
       input seed_y,
+      input shadow,
+      input shadow_seed_x,
+      input shadow_seed_y,
       input shadow_taps,
-      input shadow_spacing,
-      input tables_restart,
-      output tables_ready
+      input request,
+      output sof_s1,
+      output tables_done,
+      output tables_taps
   );
 
   modport fo(input reinit_valid, input reinit_seq);

@@ -110,22 +110,21 @@ module trg_csr
   endfunction
 
   // transfer
-  logic              ready;
+  // The register file takes its reset from presetn_q, which drives pready, so
+  // a transfer that completes at the first low edge of presetn acts in full and
+  // none completes at an edge at which the file resets.
+  logic              presetn_q;
   logic [ADDR_W-1:0] addr;
   logic              access;
   logic              write_access;
 
   always_ff @(posedge clk) begin
-    if (!presetn) begin
-      ready <= 1'b0;
-    end else begin
-      ready <= 1'b1;
-    end
+    presetn_q <= presetn;
   end
 
-  assign pready = ready;
+  assign pready = presetn_q;
   assign addr = {paddr[ADDR_W-1:2], 2'b00};
-  assign access = psel && penable && ready;
+  assign access = psel && penable && presetn_q;
   assign write_access = access && pwrite;
 
   // shadow set
@@ -184,7 +183,7 @@ module trg_csr
   end
 
   always_ff @(posedge clk) begin
-    if (!presetn) begin
+    if (!presetn_q) begin
       shadow        <= CFG_DEFAULT;
       shadow_taps   <= TAPS_DEFAULT;
       shadow_seed_x <= SEED_X_DEFAULT;
@@ -211,26 +210,24 @@ module trg_csr
   assign snapshot = ctrl_write && pwdata[CTRL_SNAPSHOT];
   assign clear = ctrl_write && pwdata[CTRL_CLEAR];
 
-  // jump engine restart
-  // Taken at the write edge itself: the engine starts its run a clock later on the new shadow
-  // values, and a commit at the write edge still finds the tables of the previous run ready.
-  logic tables_write;
-  logic tables_ready;
-
-  assign tables_write = write_access && (addr == ADDR_MODE || addr == ADDR_LFSR_TAPS);
-  assign cfg.tables_restart = tables_write || !presetn;
-  assign tables_ready = cfg.tables_ready;
+  assign cfg.shadow = shadow;
+  assign cfg.shadow_seed_x = shadow_seed_x;
+  assign cfg.shadow_seed_y = shadow_seed_y;
   assign cfg.shadow_taps = shadow_taps;
-  assign cfg.shadow_spacing = shadow.spacing;
 
   // commit
+  // trg_ingress commits the word in its input register from the same registers,
+  // and the active set follows at the next edge
+  logic tables_ready;
   logic commit_request;
   logic commit_take;
 
-  assign commit_take = cfg.sof_in && commit_request && tables_ready;
+  assign tables_ready = cfg.tables_done && (cfg.tables_taps == shadow_taps);
+  assign commit_take  = cfg.sof_s1 && commit_request && tables_ready && rst_n;
+  assign cfg.request  = commit_request;
 
   always_ff @(posedge clk) begin
-    if (!presetn) begin
+    if (!presetn_q) begin
       commit_request <= 1'b0;
     end else if (commit_write) begin
       commit_request <= 1'b1;
@@ -244,14 +241,10 @@ module trg_csr
       cfg.cfg    <= CFG_DEFAULT;
       cfg.seed_x <= SEED_X_DEFAULT;
       cfg.seed_y <= SEED_Y_DEFAULT;
-      cfg.commit <= 1'b0;
-    end else begin
-      cfg.commit <= commit_take;
-      if (commit_take) begin
-        cfg.cfg    <= shadow;
-        cfg.seed_x <= shadow_seed_x;
-        cfg.seed_y <= shadow_seed_y;
-      end
+    end else if (commit_take) begin
+      cfg.cfg    <= shadow;
+      cfg.seed_x <= shadow_seed_x;
+      cfg.seed_y <= shadow_seed_y;
     end
   end
 
@@ -265,7 +258,7 @@ module trg_csr
   trg_csr_lock u_lock (
       .clk          (clk),
       .rst_n        (rst_n),
-      .presetn      (presetn),
+      .presetn_q    (presetn_q),
       .pow_valid    (stat.pow_valid),
       .pow_restart  (stat.pow_restart),
       .pow_win_log2 (stat.pow_cfg.win_log2),
@@ -350,9 +343,9 @@ module trg_csr
   logic [CNT_NUM-1:0][COUNT_W-1:0] live_next;
   logic [CNT_NUM-1:0][COUNT_W-1:0] held;
 
-  // A lock loss and a superframe start arrive late in the cycle, so their counters add one
-  // ahead of the event and select the sum after it. A datapath reset wins over the word
-  // effects due at its own edge, as it does for the lock state and the power registers.
+  // A lock loss arrives late in the cycle, so its counter adds one ahead of the event and
+  // selects the sum after it. A datapath reset wins over the word effects due at its own
+  // edge, as it does for the lock state and the power registers.
   always_comb begin
     incr = '0;
     incr[CNT_SLIPS_X] = INCR_W'(slip_word.slips[0]);
@@ -370,13 +363,13 @@ module trg_csr
     if (!lock_loss || !rst_n) begin
       live_next[CNT_LOSSES] = live[CNT_LOSSES];
     end
-    if (!cfg.sof_in) begin
+    if (!cfg.sof_s1) begin
       live_next[CNT_SUPERFRAMES] = live[CNT_SUPERFRAMES];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!presetn) begin
+    if (!presetn_q) begin
       live <= '0;
       held <= '0;
     end else begin

@@ -3,7 +3,8 @@ module trg_csr_lock
 (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             presetn,
+    // register file reset, presetn one edge late
+    input  logic             presetn_q,
     // power record of each valid word
     input  logic             pow_valid,
     input  logic             pow_restart,
@@ -183,7 +184,7 @@ module trg_csr_lock
 
   // last closed window, written with the state so that a word's effects share one edge
   always_ff @(posedge clk) begin
-    if (!presetn) begin
+    if (!presetn_q) begin
       pilot_power <= '0;
       error_power <= '0;
     end else if (rst_n && close_window) begin

@@ -4,6 +4,7 @@ module trg_csr_sva
     input logic                   clk,
     input logic                   rst_n,
     input logic                   presetn,
+    input logic                   presetn_q,
     // low while a test drives bus sequences outside the protocol on purpose
     input logic                   bus_order_checks,
     // register port
@@ -16,17 +17,17 @@ module trg_csr_sva
     input logic                   pready,
     input logic                   pslverr,
     // commit
-    input logic                   sof_in,
     input logic                   tables_ready,
     input logic                   commit_request,
     input logic                   commit_write,
-    input logic                   commit,
+    input logic                   commit_take,
     input word_cfg_t              active,
     input word_cfg_t              shadow,
     input logic      [31:0]       active_seed_x,
     input logic      [31:0]       active_seed_y,
     input logic      [31:0]       shadow_seed_x,
     input logic      [31:0]       shadow_seed_y,
+    input logic      [31:0]       shadow_taps,
     // slip record queue
     input logic                   slip_push,
     input logic                   slip_pop,
@@ -43,29 +44,33 @@ module trg_csr_sva
     input logic      [31:0]       error_power
 );
   localparam int SET_W = $bits(word_cfg_t) + 64;
+  localparam logic [SET_W-1:0] SET_DEFAULT = {CFG_DEFAULT, SEED_X_DEFAULT, SEED_Y_DEFAULT};
   localparam int SLIP_DEPTH = 8;
   localparam int BUS_W = $bits(paddr) + 1 + $bits(pwdata);
+  localparam int TABLE_CLOCKS = 4;
 
   logic [SET_W-1:0] active_set;
   logic [SET_W-1:0] shadow_set;
   logic [BUS_W-1:0] transfer;
-  logic             commit_due;
   logic [      3:0] slip_fill;
 
   assign active_set = {active, active_seed_x, active_seed_y};
   assign shadow_set = {shadow, shadow_seed_x, shadow_seed_y};
   assign transfer   = {paddr, pwrite, pwdata};
-  assign commit_due = sof_in && rst_n && commit_request && tables_ready;
   assign slip_fill  = slip_write - slip_read;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  // ready follows presetn by one edge
+  // ready follows presetn by one edge, and the register file resets behind it
   a_ready_low :
   assert property (!presetn |=> !pready);
   a_ready_high :
   assert property (presetn |=> pready);
+  a_no_transfer_in_reset :
+  assert property (!presetn_q |-> !pready);
+  a_file_reset :
+  assert property (!presetn_q |=> !commit_request && shadow == CFG_DEFAULT);
 
   // bus order
   a_setup_access :
@@ -81,21 +86,42 @@ module trg_csr_sva
   a_error_read_zero :
   assert property (pslverr && !pwrite |-> prdata == '0);
 
-  // commit only at a superframe start
-  a_commit_cause :
-  assert property (commit |-> $past(commit_due));
-  a_commit_taken :
-  assert property (commit_due |=> commit);
+  // the active set follows the word that committed at the edge before
   a_commit_value :
-  assert property (commit |-> active_set == $past(shadow_set));
+  assert property (commit_take |=> active_set == $past(shadow_set));
   a_active_held :
-  assert property ($past(rst_n) && !commit |-> $stable(active_set));
+  assert property (rst_n && !commit_take |=> $stable(active_set));
   a_active_default :
-  assert property (rst_n && !$past(rst_n) |-> active == CFG_DEFAULT);
+  assert property (!rst_n |=> active_set == SET_DEFAULT);
+  a_commit_ready :
+  assert property (commit_take |-> tables_ready && commit_request);
   a_request_clears :
-  assert property (commit && $past(presetn) && !$past(commit_write) |-> !commit_request);
+  assert property (commit_take && presetn_q && !commit_write |=> !commit_request);
   a_request_kept :
-  assert property (rst_n && !$past(rst_n) && $past(presetn && commit_request) |-> commit_request);
+  assert property (!rst_n && presetn_q && commit_request |=> commit_request);
+
+  // tables ready a fixed number of edges after the last change of the taps or datapath reset
+  logic        [31:0] taps_before;
+  logic               reset_before;
+  logic               table_event;
+  int unsigned        quiet_count;
+  int unsigned        quiet;
+
+  always_ff @(posedge clk) begin
+    taps_before  <= shadow_taps;
+    reset_before <= !rst_n;
+  end
+
+  assign table_event = reset_before || shadow_taps != taps_before;
+  assign quiet = table_event ? 0 : quiet_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) quiet_count <= 1;
+    else if (quiet < TABLE_CLOCKS) quiet_count <= quiet + 1;
+  end
+
+  a_tables_ready :
+  assert property (disable iff (!rst_n) tables_ready == (quiet >= TABLE_CLOCKS));
 
   // nothing pending at a datapath reset lands, up to the first record after it
   localparam int WORD_COUNTERS = 5;
@@ -116,9 +142,9 @@ module trg_csr_sva
   a_reset_drops_lock :
   assert property ((!rst_n || no_record) |=> !locked);
   a_reset_drops_powers :
-  assert property ((!rst_n || no_record) && presetn |=> $stable({pilot_power, error_power}));
+  assert property ((!rst_n || no_record) && presetn_q |=> $stable({pilot_power, error_power}));
   a_reset_drops_counts :
-  assert property ((!rst_n || no_record) && presetn && !clear |=> $stable(word_counts));
+  assert property ((!rst_n || no_record) && presetn_q && !clear |=> $stable(word_counts));
 
   // every power record finds the slip record of its word
   a_slip_no_overflow :

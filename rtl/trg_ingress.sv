@@ -60,18 +60,17 @@ module trg_ingress
   logic      [POS_W-1:0] pos_next;
   logic                  framed_seen;
 
-  assign cfg.sof_in = in_valid & in_sof & rst_n;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
+      sof_s1   <= 1'b0;
     end else begin
       valid_s1 <= in_valid;
+      sof_s1   <= in_valid & in_sof;
     end
   end
 
   always_ff @(posedge clk) begin
-    sof_s1       <= in_sof;
     sym_s1       <= in_data;
     seq_s1       <= seq_next;
     pos_s1       <= in_sof ? '0 : pos_next;
@@ -94,35 +93,65 @@ module trg_ingress
   assign nco.acc_valid = valid_s1;
   assign nco.acc_seq   = seq_s1;
   assign stat.framed   = framed_seen;
+  assign cfg.sof_s1    = sof_s1;
+
+  // commit of the word at stage 1
+  // trg_csr takes the same decision from the same registers one edge later
+  logic                  tables_ready;
+  logic                  commit_s1;
+  word_cfg_t             cfg_s1;
+  logic      [1:0][31:0] seed_s1;
+
+  assign commit_s1 = sof_s1 & cfg.request & tables_ready;
+  assign cfg_s1 = commit_s1 ? cfg.shadow : cfg.cfg;
+  assign seed_s1 = commit_s1 ? {cfg.shadow_seed_y, cfg.shadow_seed_x} : {cfg.seed_y, cfg.seed_x};
 
   // framing of the word at stage 1
-  logic             framed_s1;
-  logic             restart_s1;
-  logic             misaligned_s1;
-  logic [POS_W-1:0] spacing_mask;
-  logic [POS_W-1:0] offset_s1;
-  logic [POS_W-1:0] first_lane;
-  logic             spacing_is32;
-  logic             spacing_is64;
-
-  always_comb begin
-    case (cfg.cfg.spacing)
-      SPACING_32: spacing_mask = POS_W'('h1F);
-      SPACING_64: spacing_mask = POS_W'('h3F);
-      default: spacing_mask = POS_W'('h7F);
-    endcase
-  end
-
-  assign spacing_is32 = (cfg.cfg.spacing == SPACING_32);
-  assign spacing_is64 = (cfg.cfg.spacing == SPACING_64);
+  typedef struct packed {
+    logic [POS_W-1:0] mask;
+    logic [POS_W-1:0] first_lane;
+    logic             is32;
+    logic             is64;
+  } grid_t;
 
   // lane of the first pilot, modulo S
-  assign offset_s1 = offset_eff(cfg.cfg.offset, cfg.cfg.spacing);
-  assign first_lane = (offset_s1 - (pos_s1 & POS_USED)) & spacing_mask;
+  function automatic grid_t grid_of(spacing_e spacing, logic [6:0] offset, logic [POS_W-1:0] pos);
+    grid_t grid;
+    case (spacing)
+      SPACING_32: grid.mask = POS_W'('h1F);
+      SPACING_64: grid.mask = POS_W'('h3F);
+      default: grid.mask = POS_W'('h7F);
+    endcase
+    grid.is32 = (spacing == SPACING_32);
+    grid.is64 = (spacing == SPACING_64);
+    grid.first_lane = (offset_eff(offset, spacing) - (pos & POS_USED)) & grid.mask;
+    return grid;
+  endfunction
+
+  logic              framed_s1;
+  logic              restart_s1;
+  logic              misaligned_s1;
+  grid_t             grid_s1;
+  logic  [POS_W-1:0] spacing_mask;
+  logic  [POS_W-1:0] first_lane;
+  logic              spacing_is32;
+  logic              spacing_is64;
+
+  // Both sets are decoded side by side, so the commit decision, which waits
+  // for the taps compare, selects late in the lane match.
+  assign grid_s1 = commit_s1 ? grid_of(
+      cfg.shadow.spacing, cfg.shadow.offset, pos_s1
+  ) : grid_of(
+      cfg.cfg.spacing, cfg.cfg.offset, pos_s1
+  );
+  assign spacing_mask = grid_s1.mask;
+  assign first_lane = grid_s1.first_lane;
+  assign spacing_is32 = grid_s1.is32;
+  assign spacing_is64 = grid_s1.is64;
 
   assign misaligned_s1 = |(prior_pos_s1 & POS_USED & spacing_mask);
   assign framed_s1 = valid_s1 & framed_seen;
-  assign restart_s1 = valid_s1 & sof_s1 & (first_s1 | cfg.commit | misaligned_s1);
+  assign restart_s1 = sof_s1 & (first_s1 | commit_s1 | misaligned_s1);
 
   // pilot lanes
   logic [LANES-1:0] lane_match;
@@ -188,14 +217,15 @@ module trg_ingress
   trg_lfsr_jump #(
       .LANES(LANES)
   ) u_lfsr_jump (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .taps   (cfg.shadow_taps),
-      .spacing(cfg.shadow_spacing),
-      .restart(cfg.tables_restart),
-      .ready  (cfg.tables_ready),
-      .matrix (engine_matrix),
-      .rows   (engine_rows)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .taps    (cfg.shadow_taps),
+      .spacing (cfg.shadow.spacing),
+      .ready   (tables_ready),
+      .done    (cfg.tables_done),
+      .run_taps(cfg.tables_taps),
+      .matrix  (engine_matrix),
+      .rows    (engine_rows)
   );
 
   trg_ingress_lfsr #(
@@ -206,8 +236,8 @@ module trg_ingress
       .word_valid   (valid_s1),
       .word_sof     (sof_s1),
       .word_pilots  (slot_valid_s1[0]),
-      .commit       (cfg.commit),
-      .seed         ({cfg.seed_y, cfg.seed_x}),
+      .commit       (commit_s1),
+      .seed         (seed_s1),
       .engine_matrix(engine_matrix),
       .engine_rows  (engine_rows),
       .code         (code_s1)
@@ -240,11 +270,11 @@ module trg_ingress
   end
 
   always_ff @(posedge clk) begin
-    word_s2.sof     <= valid_s1 & sof_s1;
+    word_s2.sof     <= sof_s1;
     word_s2.framed  <= framed_s1;
     word_s2.restart <= restart_s1;
     word_s2.seq     <= seq_s1;
-    word_s2.cfg     <= cfg.cfg;
+    word_s2.cfg     <= cfg_s1;
     word_s2.pilot   <= pilot_s1;
     word_s2.pval    <= pval_s1;
     word_s2.sym     <= sym_s1;

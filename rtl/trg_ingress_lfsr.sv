@@ -8,6 +8,7 @@ module trg_ingress_lfsr
     input  logic                                             word_valid,
     input  logic                                             word_sof,
     input  logic                                             word_pilots,
+    // the word commits, with its seed and the engine tables
     input  logic                                             commit,
     input  logic [               1:0][            31:0]      seed,
     input  logic [              31:0][            31:0]      engine_matrix,
@@ -62,7 +63,6 @@ module trg_ingress_lfsr
   rows_t                      active_rows;
   matrix_t                    use_matrix;
   rows_t                      use_rows;
-  logic                       take;
   logic    [1:0][STATE_W-1:0] state;
   logic    [1:0][STATE_W-1:0] start;
   logic    [1:0][STATE_W-1:0] jumped;
@@ -70,15 +70,14 @@ module trg_ingress_lfsr
 
   // The commit word reads the engine tables directly, because the active
   // copy is only written at the edge that moves it out of the input register.
-  assign take = commit & word_valid;
-  assign use_matrix = take ? engine_matrix : active_matrix;
-  assign use_rows = take ? engine_rows : active_rows;
+  assign use_matrix = commit ? engine_matrix : active_matrix;
+  assign use_rows   = commit ? engine_rows : active_rows;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_matrix <= MATRIX_DEFAULT;
       active_rows   <= ROWS_DEFAULT;
-    end else if (take) begin
+    end else if (commit) begin
       active_matrix <= engine_matrix;
       active_rows   <= engine_rows;
     end

@@ -10,8 +10,7 @@ module trg_ingress_sva
     input logic                                           framed_s1,
     input logic                                           restart_s1,
     input logic [       SEQ_W-1:0]                        seq_s1,
-    input logic                                           commit,
-    input logic                                           tables_restart,
+    input logic                                           commit_s1,
     input logic                                           tables_ready,
     input logic                                           engine_running,
     input logic                                           valid_s2,
@@ -25,16 +24,7 @@ module trg_ingress_sva
     input logic [       SEQ_W-1:0]                        raw_seq
 );
   localparam int NSLOT = nslot(LANES);
-  localparam int SETTLE_CLOCKS = 20;
   localparam int RAW_DEPTH = ST_EST - ST_SLOT;
-
-  // edges since the last restart of the jump engine
-  int unsigned since_restart;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || tables_restart) since_restart <= 0;
-    else if (since_restart < SETTLE_CLOCKS) since_restart <= since_restart + 1;
-  end
 
   // edges since the last datapath reset
   int unsigned since_reset;
@@ -68,16 +58,15 @@ module trg_ingress_sva
     for (int k = 0; k < NSLOT; k++) slot_count += 32'(slot_valid_s2[k]);
   end
 
-  // tables ready exactly 20 clocks after the last restart
-  a_ready_window :
-  assert property (@(posedge clk) disable iff (!rst_n) tables_ready == (since_restart >= SETTLE_CLOCKS));
-
   a_ready_finished :
   assert property (@(posedge clk) disable iff (!rst_n) tables_ready |-> !engine_running);
 
-  // commit only on an accepted superframe start
+  // commit only on an accepted superframe start, with the tables ready
   a_commit_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> valid_s1 && sof_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s1 |-> valid_s1 && sof_s1 && tables_ready);
+
+  a_sof_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sof_s1 |-> valid_s1);
 
   a_restart_sof :
   assert property (@(posedge clk) disable iff (!rst_n) restart_s1 |-> valid_s1 && sof_s1 && framed_s1);
@@ -122,8 +111,8 @@ module trg_ingress_sva
   assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> raw_seq == delivered);
 
   c_commit :
-  cover property (@(posedge clk) commit);
+  cover property (@(posedge clk) commit_s1);
 
   c_restart_without_commit :
-  cover property (@(posedge clk) restart_s1 && !commit);
+  cover property (@(posedge clk) restart_s1 && !commit_s1);
 endmodule

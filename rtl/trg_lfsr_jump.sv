@@ -5,95 +5,174 @@ module trg_lfsr_jump
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
+    // shadow taps, and the shadow spacing that selects the matrix
     input  logic     [              31:0]       taps,
     input  spacing_e                            spacing,
-    input  logic                                restart,
     output logic                                ready,
+    output logic                                done,
+    output logic     [              31:0]       run_taps,
     output logic     [              31:0][31:0] matrix,
     output logic     [2*nslot(LANES)-1:0][31:0] rows
 );
   localparam int STATE_W = 32;
   localparam int NROW = 2 * nslot(LANES);
-  localparam int STEP_W = 5;
-  localparam int SETTLE_W = 5;
-  // the tables are reported ready a fixed 20 clocks after the last restart
-  localparam int SETTLE_CLOCKS = 20;
+  localparam int STEPS_PER_CLOCK = 4;
+  // The rows and the matrix of S = 32 take 16 steps at LANES = 256. Smaller
+  // lane counts run as long, so the ready time is one number at every LANES.
+  localparam int RUN_CLOCKS = 4;
+  localparam int INDEX_W = $clog2(RUN_CLOCKS);
 
   // two steps per pilot of a pilot-bearing word
   function automatic int jump_steps(int spacing_shift);
     return ((LANES >> spacing_shift) > 0) ? 2 * (LANES >> spacing_shift) : 2;
   endfunction
 
-  localparam logic [STEP_W-1:0] STEPS_32 = STEP_W'(jump_steps(5));
-  localparam logic [STEP_W-1:0] STEPS_64 = STEP_W'(jump_steps(6));
-  localparam logic [STEP_W-1:0] STEPS_128 = STEP_W'(jump_steps(7));
+  localparam int STEPS_32 = jump_steps(5);
+  localparam int STEPS_64 = jump_steps(6);
+  localparam int STEPS_128 = jump_steps(7);
+
+  if (NROW > RUN_CLOCKS * STEPS_PER_CLOCK || STEPS_32 > RUN_CLOCKS * STEPS_PER_CLOCK) begin : g_check
+    $error("jump engine run too short for LANES = %0d", LANES);
+  end
+
+  typedef logic [STATE_W-1:0][STATE_W-1:0] columns_t;
 
   function automatic logic [STATE_W-1:0] lfsr_step(logic [STATE_W-1:0] state,
                                                    logic [STATE_W-1:0] mask);
     return (state >> 1) ^ (state[0] ? mask : '0);
   endfunction
 
-  logic                             restart_q;
-  logic                             running;
-  logic [  STEP_W-1:0]              step;
-  logic [  STEP_W-1:0]              steps_needed;
-  logic [ STATE_W-1:0][STATE_W-1:0] column;
-  logic [SETTLE_W-1:0]              settle;
+  function automatic columns_t identity();
+    columns_t basis;
+    for (int j = 0; j < STATE_W; j++) basis[j] = STATE_W'(1) << j;
+    return basis;
+  endfunction
 
-  always_comb begin
-    case (spacing)
-      SPACING_32: steps_needed = STEPS_32;
-      SPACING_64: steps_needed = STEPS_64;
-      default: steps_needed = STEPS_128;
-    endcase
-  end
+  // run control
+  // A run starts after rst_n and whenever the shadow taps differ from those of
+  // the last run, also in the middle of a run.
+  logic               running;
+  logic [INDEX_W-1:0] clock_count;
+  logic               start;
+  logic               stepping;
+  logic [INDEX_W-1:0] clock_index;
 
-  // The run starts one clock after the restart request, so a commit taken
-  // at the request edge still copies the finished tables of the previous run.
+  assign start = (!running && !done) || (run_taps != taps);
+  assign stepping = start || running;
+  assign clock_index = start ? '0 : clock_count;
+  assign ready = done && (run_taps == taps);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      restart_q <= 1'b1;
-    end else begin
-      restart_q <= restart;
+      running     <= 1'b0;
+      done        <= 1'b0;
+      clock_count <= '0;
+    end else if (start) begin
+      running     <= 1'b1;
+      done        <= 1'b0;
+      clock_count <= INDEX_W'(1);
+    end else if (running) begin
+      clock_count <= clock_count + 1'b1;
+      if (clock_count == INDEX_W'(RUN_CLOCKS - 1)) begin
+        running <= 1'b0;
+        done    <= 1'b1;
+      end
     end
   end
 
-  // One basis vector per column, one step per clock. The finished tables are
-  // frozen by the running flag, because the shadow spacing can change before
-  // the restart that follows it takes effect.
   always_ff @(posedge clk) begin
-    if (!rst_n || restart_q) begin
-      running <= 1'b1;
-      step <= '0;
-      for (int j = 0; j < STATE_W; j++) column[j] <= STATE_W'(1) << j;
-      rows <= '0;
-    end else if (running) begin
-      if (step + 1'b1 >= steps_needed) running <= 1'b0;
-      step <= step + 1'b1;
-      for (int j = 0; j < STATE_W; j++) column[j] <= lfsr_step(column[j], taps);
+    if (start) run_taps <= taps;
+  end
+
+  // four steps per clock
+  // chain[k] holds the columns after 4 * clock_index + k steps, one basis
+  // vector per column, so bit 0 of every column gives an output row
+  columns_t                     column;
+  columns_t [STEPS_PER_CLOCK:0] chain;
+  logic     [      STATE_W-1:0] step_taps;
+
+  assign step_taps = start ? taps : run_taps;
+
+  always_comb begin
+    columns_t state;
+    state = start ? identity() : column;
+    chain[0] = state;
+    for (int k = 1; k <= STEPS_PER_CLOCK; k++) begin
+      for (int j = 0; j < STATE_W; j++) state[j] = lfsr_step(state[j], step_taps);
+      chain[k] = state;
+    end
+  end
+
+  // output rows, the same prefix for every spacing
+  always_ff @(posedge clk) begin
+    if (stepping) begin
       for (int t = 0; t < NROW; t++) begin
-        if (step == STEP_W'(t)) begin
-          for (int j = 0; j < STATE_W; j++) rows[t][j] <= column[j][0];
+        if (clock_index == INDEX_W'(t / STEPS_PER_CLOCK)) begin
+          for (int j = 0; j < STATE_W; j++) rows[t][j] <= chain[t%STEPS_PER_CLOCK][j][0];
         end
       end
     end
   end
 
-  // transpose, state bit i of the jumped word is row i
+  // matrices, snapshots of the run
+  // The columns stop at the matrix of S = 32, the longest jump. The shorter
+  // jumps are kept only where they differ from it.
+  function automatic int column_steps(int clock);
+    int left = STEPS_32 - clock * STEPS_PER_CLOCK;
+    return (left > STEPS_PER_CLOCK) ? STEPS_PER_CLOCK : (left > 0) ? left : 0;
+  endfunction
+
+  columns_t column_next;
+
   always_comb begin
-    for (int i = 0; i < STATE_W; i++) begin
-      for (int j = 0; j < STATE_W; j++) matrix[i][j] = column[j][i];
+    column_next = column;
+    for (int c = 0; c < RUN_CLOCKS; c++) begin
+      if (clock_index == INDEX_W'(c)) column_next = chain[column_steps(c)];
     end
   end
 
-  // ready flag
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
-      settle <= '0;
-      ready  <= 1'b0;
-    end else begin
-      if (settle != SETTLE_W'(SETTLE_CLOCKS - 1)) settle <= settle + 1'b1;
-      if (settle == SETTLE_W'(SETTLE_CLOCKS - 1)) ready <= 1'b1;
+    if (stepping) column <= column_next;
+  end
+
+  columns_t column_64;
+  columns_t column_128;
+
+  if (STEPS_64 == STEPS_32) begin : g_same_64
+    assign column_64 = column;
+  end else begin : g_snap_64
+    localparam int CLOCK = (STEPS_64 - 1) / STEPS_PER_CLOCK;
+
+    always_ff @(posedge clk) begin
+      if (stepping && clock_index == INDEX_W'(CLOCK)) begin
+        column_64 <= chain[STEPS_64-CLOCK*STEPS_PER_CLOCK];
+      end
+    end
+  end
+
+  if (STEPS_128 == STEPS_32) begin : g_same_128
+    assign column_128 = column;
+  end else begin : g_snap_128
+    localparam int CLOCK = (STEPS_128 - 1) / STEPS_PER_CLOCK;
+
+    always_ff @(posedge clk) begin
+      if (stepping && clock_index == INDEX_W'(CLOCK)) begin
+        column_128 <= chain[STEPS_128-CLOCK*STEPS_PER_CLOCK];
+      end
+    end
+  end
+
+  // matrix of the shadow spacing, state bit i of the jumped word is row i
+  columns_t selected;
+
+  always_comb begin
+    case (spacing)
+      SPACING_32: selected = column;
+      SPACING_64: selected = column_64;
+      default: selected = column_128;
+    endcase
+    for (int i = 0; i < STATE_W; i++) begin
+      for (int j = 0; j < STATE_W; j++) matrix[i][j] = selected[j][i];
     end
   end
 endmodule

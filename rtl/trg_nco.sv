@@ -89,7 +89,8 @@ module trg_nco
     end
   end
 
-  assign inc = NCO_W'($signed(acc_valid ? inc_queue[0] : inc_last));
+  // increment of the last word, one edge after it leaves stage 1
+  assign inc = NCO_W'($signed(inc_last));
 
   // base and increment carried to the estimate stage
   logic [NCO_W-1:0]              est_base;

@@ -19,91 +19,124 @@ module trg_commit_formal
 );
   localparam int SET_W = $bits(word_cfg_t) + 64;
   localparam logic [SET_W-1:0] SET_DEFAULT = {CFG_DEFAULT, SEED_X_DEFAULT, SEED_Y_DEFAULT};
-  localparam int SETTLE_CLOCKS = 20;
-  localparam int SINCE_W = 5;
+  localparam int TABLE_CLOCKS = 4;
+  localparam int SINCE_W = 3;
 
   `include "trg_formal_top.svh"
 
-  // both resets at the first edge
+  // both resets at the first edge, and the register file reset lands at the second
+  logic file_started;
+
+  initial file_started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    file_started <= started;
+  end
+
   always_comb begin
     if (!started) assume (!rst_n && !presetn);
   end
 
   // port events
   logic [11:0] addr;
+  logic        presetn_before;
   logic        write_done;
   logic        commit_write;
-  logic        tables_write;
-  logic        sof_accepted;
-  logic        tables_ready;
-  logic        commit_due;
+  logic        sof_word;
 
   assign addr         = {paddr[11:2], 2'b00};
-  assign write_done   = psel && penable && pready && pwrite;
+  assign write_done   = psel && penable && presetn_before && pwrite;
   assign commit_write = write_done && addr == ADDR_CTRL && pstrb[0] && pwdata[0];
-  assign tables_write = write_done && (addr == ADDR_MODE || addr == ADDR_LFSR_TAPS);
-  assign sof_accepted = rst_n && in_valid && in_sof;
-  assign tables_ready = dut.cfg_bus.tables_ready;
-
-  // reference request bit and jump table timer
-  logic               pending;
-  logic [SINCE_W-1:0] since_restart;
-
-  assign commit_due = sof_accepted && pending && tables_ready;
 
   always_ff @(posedge clk) begin
-    if (!presetn) begin
+    presetn_before <= presetn;
+    sof_word       <= rst_n && in_valid && in_sof;
+  end
+
+  // jump table timer, edges since the last change of the shadow taps or datapath reset
+  logic [       31:0] taps_before;
+  logic               reset_before;
+  logic               table_event;
+  logic [SINCE_W-1:0] since_count;
+  logic [SINCE_W-1:0] since;
+  logic               tables_ready;
+
+  assign table_event = reset_before || dut.u_csr.shadow_taps != taps_before;
+  assign since = table_event ? '0 : since_count;
+  assign tables_ready = since >= SINCE_W'(TABLE_CLOCKS);
+
+  always_ff @(posedge clk) begin
+    taps_before  <= dut.u_csr.shadow_taps;
+    reset_before <= !rst_n;
+    if (since != '1) since_count <= since + 1'b1;
+    else since_count <= since;
+  end
+
+  // reference request bit and commit
+  // the word in the input register commits, and the register file follows at the next edge
+  logic pending;
+  logic commit_word;
+  logic commit_file;
+
+  assign commit_word = sof_word && pending && tables_ready;
+  assign commit_file = commit_word && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!presetn_before) begin
       pending <= 1'b0;
     end else if (commit_write) begin
       pending <= 1'b1;
-    end else if (commit_due) begin
+    end else if (commit_file) begin
       pending <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!presetn || !rst_n || tables_write) begin
-      since_restart <= '0;
-    end else if (since_restart != '1) begin
-      since_restart <= since_restart + 1'b1;
     end
   end
 
   // active and shadow sets before each edge
-  logic [SET_W-1:0] active_set;
-  logic [SET_W-1:0] shadow_set;
-  logic [SET_W-1:0] active_before;
-  logic [SET_W-1:0] shadow_before;
-  logic             reset_before;
-  logic             due_before;
+  logic      [SET_W-1:0] active_set;
+  logic      [SET_W-1:0] shadow_set;
+  logic      [SET_W-1:0] active_before;
+  logic      [SET_W-1:0] shadow_before;
+  word_cfg_t             word_cfg_before;
+  logic                  commit_word_before;
+  logic                  commit_file_before;
 
   assign active_set = {dut.cfg_bus.cfg, dut.cfg_bus.seed_x, dut.cfg_bus.seed_y};
   assign shadow_set = {dut.u_csr.shadow, dut.u_csr.shadow_seed_x, dut.u_csr.shadow_seed_y};
 
   always_ff @(posedge clk) begin
-    active_before <= active_set;
-    shadow_before <= shadow_set;
-    reset_before  <= !rst_n;
-    due_before    <= commit_due;
+    active_before      <= active_set;
+    shadow_before      <= shadow_set;
+    word_cfg_before    <= commit_word ? dut.u_csr.shadow : dut.cfg_bus.cfg;
+    commit_word_before <= commit_word;
+    commit_file_before <= commit_file;
   end
 
   // properties
   always_comb begin
     if (started) begin
-      a_reset_default : assert (!reset_before || (active_set == SET_DEFAULT && !dut.cfg_bus.commit));
-      a_commit_copy : assert (reset_before || !due_before || (active_set == shadow_before && dut.cfg_bus.commit));
-      a_commit_only : assert (reset_before || due_before || (active_set == active_before && !dut.cfg_bus.commit));
-      a_tables_ready : assert (tables_ready == (since_restart >= SINCE_W'(SETTLE_CLOCKS)));
+      a_commit_word : assert (dut.u_ingress.commit_s1 == commit_word);
+      a_word_set : assert (!dut.u_ingress.valid_s2 || dut.u_ingress.word_s2.cfg == word_cfg_before);
+      a_reset_default : assert (!reset_before || active_set == SET_DEFAULT);
+      a_commit_copy : assert (reset_before || !commit_file_before || active_set == shadow_before);
+      a_commit_only : assert (reset_before || commit_file_before || active_set == active_before);
+      a_tables_ready :
+      assert (dut.u_ingress.tables_ready == tables_ready && dut.u_csr.tables_ready == tables_ready);
     end
   end
 
-  // The request bit is compared directly, because its read path through PRDATA would pull the
-  // whole datapath into the proof. The jump timer is compared so that induction closes in one step.
   always_comb begin
-    if (started) begin
-      a_request_state : assert (dut.u_csr.commit_request == pending);
-      a_settle_state : assert (since_restart >= SINCE_W'(SETTLE_CLOCKS - 1) ||
-          dut.u_ingress.u_lfsr_jump.settle == since_restart);
+    if (file_started) a_request_state : assert (dut.u_csr.commit_request == pending);
+  end
+
+  // The request bit is compared directly, because its read path through PRDATA would pull the
+  // whole datapath into the proof. The engine state is compared so that induction closes.
+  always_comb begin
+    if (started && !table_event) begin
+      a_engine_running :
+      assert (tables_ready || (dut.u_ingress.u_lfsr_jump.running &&
+          dut.u_ingress.u_lfsr_jump.clock_count == 2'(since) &&
+          dut.u_ingress.u_lfsr_jump.run_taps == dut.u_csr.shadow_taps));
+      a_engine_done : assert (!tables_ready || !dut.u_ingress.u_lfsr_jump.running);
     end
   end
 endmodule

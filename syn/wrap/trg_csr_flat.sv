@@ -2,9 +2,9 @@ module trg_csr_flat
   import trg_pkg::*;
   import trg_flat_pkg::*;
 #(
-    localparam int IN_W  = 12 + 3 + 32 + 4 + 3 + 2 + 1 + NCO_W + 1 + SEQ_W + 2 * 4 + 2 * 10
+    localparam int IN_W  = 12 + 3 + 32 + 4 + 3 + 2 + 32 + 1 + NCO_W + 1 + SEQ_W + 2 * 4 + 2 * 10
         + 2 + CFG_W + SEQ_W + 5 + 2 * POW_W + SEQ_W,
-    localparam int OUT_W = 32 + 2 + CFG_W + 1 + 3 * 32 + 2 + 1 + 1 + SEQ_W + 1
+    localparam int OUT_W = 32 + 2 + 2 * CFG_W + 5 * 32 + 1 + 1 + SEQ_W + 1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -39,8 +39,9 @@ module trg_csr_flat
     pwdata,
     pstrb,
     pprot,
-    cfg.sof_in,
-    cfg.tables_ready,
+    cfg.sof_s1,
+    cfg.tables_done,
+    cfg.tables_taps,
     stat.framed,
     stat.freq,
     stat.slip_valid,
@@ -81,12 +82,13 @@ module trg_csr_flat
       pready,
       pslverr,
       cfg.cfg,
-      cfg.commit,
       cfg.seed_x,
       cfg.seed_y,
+      cfg.shadow,
+      cfg.shadow_seed_x,
+      cfg.shadow_seed_y,
       cfg.shadow_taps,
-      cfg.shadow_spacing,
-      cfg.tables_restart,
+      cfg.request,
       cfg.reinit_valid,
       cfg.reinit_seq,
       stat.lock_flag

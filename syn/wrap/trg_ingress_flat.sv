@@ -3,8 +3,8 @@ module trg_ingress_flat
   import trg_flat_pkg::*;
 #(
     parameter  int LANES = 256,
-    localparam int IN_W  = 2 + 2 * LANES * 16 + CFG_W + 1 + 3 * 32 + 2 + 1 + LANES * PH_W,
-    localparam int OUT_W = 2 + 1 + SEQ_W + 1 + pilot_bits(LANES) + word_bits(LANES, SYM_W)
+    localparam int IN_W  = 2 + 2 * LANES * 16 + 2 * CFG_W + 5 * 32 + 1 + LANES * PH_W,
+    localparam int OUT_W = 2 + 32 + 1 + SEQ_W + 1 + pilot_bits(LANES) + word_bits(LANES, SYM_W)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -34,12 +34,13 @@ module trg_ingress_flat
     in_sof,
     in_data,
     cfg.cfg,
-    cfg.commit,
     cfg.seed_x,
     cfg.seed_y,
+    cfg.shadow,
+    cfg.shadow_seed_x,
+    cfg.shadow_seed_y,
     cfg.shadow_taps,
-    cfg.shadow_spacing,
-    cfg.tables_restart,
+    cfg.request,
     nco.lane_phase_early
   } = in_q;
 
@@ -60,8 +61,9 @@ module trg_ingress_flat
 
   always_ff @(posedge clk) begin
     out_bits <= {
-      cfg.sof_in,
-      cfg.tables_ready,
+      cfg.sof_s1,
+      cfg.tables_done,
+      cfg.tables_taps,
       nco.acc_valid,
       nco.acc_seq,
       stat.framed,
