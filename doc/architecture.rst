@@ -116,12 +116,17 @@ word n + K_LOCK, and the lock flag of word n is the state after word
 n - K_FLAG, because the pilot error power of a word is known only after its
 output stage.
 
-Configuration travels with the word. The shadow set is copied to the active
-set at the edge that accepts a superframe-start word while a commit request is
-pending and the LFSR jump tables for the shadow taps and spacing are ready.
-The jump engine runs 32 one-step LFSRs side by side, one per basis vector, to
-build the 32 x 32 jump matrix and the output rows, so each state and pilot bit
-of the next word is one 32-input XOR.
+Configuration travels with the word. A superframe-start word in the input
+register of trg_ingress commits when the commit request of trg_csr is set and
+the LFSR jump tables for the shadow taps are ready, and it takes the shadow
+set. trg_csr takes the same decision from the same registers one edge later
+and copies the shadow set to the active set, which the later words take.
+The jump engine runs 32 LFSRs side by side, one per basis vector, four steps
+per clock. One run of four clocks builds the output rows and the 32 x 32 jump
+matrices of all three spacings, so each state and pilot bit of the next word
+is one 32-input XOR. The engine starts a run by itself after ``rst_n`` and
+whenever the shadow taps differ from those of its last run, so a change of
+spacing or any other mode field never waits for it.
 
 The coarse symbols travel through trg_bps with the word, so trg_comp receives
 them at the fine-index stage and runs its multiply while trg_slip decides the

@@ -31,21 +31,21 @@ symbols). These stage assertions are checked like the others.
      - ``trg_delay`` and ``trg_valid_delay`` at DEPTH = 9, 22, 66, 67 and 69
      - Delay-line ordering, no word lost or duplicated
      - smtbmc yices, k-induction, depth 3
-     - 19 s
+     - 18 s
    * - ``stream``
      - ``trg_top``
      - Latency, order and numbering of words at every unit boundary and at
        the output, superframe flag, input symbols at the interpolation input
      - smtbmc yices, k-induction, depth 2
-     - 33 s
+     - 35 s
    * - ``commit``
      - ``trg_top``
-     - Commit only at an accepted superframe start, reset cases, request bit,
-       jump table timing
+     - Commit only at an accepted superframe start, the set the word
+       carries, reset cases, request bit, jump table timing
      - smtbmc yices, k-induction, depth 3
-     - 22 s
+     - 19 s
 
-Run times are wall-clock times of one ``make formal`` run (74 s in all) on a
+Run times are wall-clock times of one ``make formal`` run (72 s in all) on a
 shared machine and include the Yosys front end. The delay proof runs its five
 depths two at a time.
 
@@ -126,9 +126,11 @@ Commit
 
 The harness drives ``trg_top`` with free APB, stream and reset inputs and
 keeps its own commit request bit, set by a completed write of 1 to
-CTRL.COMMIT, cleared by ``presetn`` and by a commit, and kept through a
-datapath reset. The active set is the active mode registers with both LFSR
-seeds.
+CTRL.COMMIT, cleared by the register file reset one edge after ``presetn``
+and by a commit, and kept through a datapath reset. It also counts the edges
+since the last change of the shadow taps or datapath reset. The active set is
+the active mode registers with both LFSR seeds. The register file reset lands
+at the second edge, so the request bit is compared from then on.
 
 .. list-table::
    :header-rows: 1
@@ -136,22 +138,30 @@ seeds.
 
    * - Assertion
      - Statement
-   * - ``a_commit_only``
-     - Outside a datapath reset, the active set and ``commit`` change only
-       after an edge that accepts a superframe-start word while the request
-       is set and the jump tables are ready.
+   * - ``a_commit_word``
+     - trg_ingress commits the word in its input register exactly when that
+       word was accepted as a superframe start, the request is set and the
+       jump tables are ready.
+   * - ``a_word_set``
+     - A word leaving the input register carries the shadow set if it
+       committed and the active set otherwise.
    * - ``a_commit_copy``
-     - After such an edge the active set equals the shadow set from before
-       the edge, and ``commit`` is high.
+     - After an edge at which a committed word is in the input register and
+       ``rst_n`` is high, the active set equals the shadow set from before
+       the edge.
+   * - ``a_commit_only``
+     - Outside a datapath reset, the active set changes only at such an
+       edge.
    * - ``a_reset_default``
-     - After an edge with ``rst_n`` low the active set holds the defaults and
-       no commit is signalled, whatever the request.
+     - After an edge with ``rst_n`` low the active set holds the defaults.
    * - ``a_request_state``
      - The request bit of the register file equals the harness request bit,
-       so a datapath reset leaves a pending request pending.
+       so a datapath reset leaves a pending request pending, also one whose
+       superframe start was accepted at the edge before.
    * - ``a_tables_ready``
-     - The jump tables are ready exactly from 20 clocks after the last write
-       to MODE or LFSR_TAPS or either reset.
+     - TABLES_READY, as trg_ingress and trg_csr each form it, is 1 exactly
+       from four edges after the last change of the shadow taps or datapath
+       reset.
 
 Fault checks
 ------------
@@ -206,29 +216,49 @@ clock at which the first assertion failed. Each fault was found.
      - ``a_out_sof``
      - 2
    * - commit
-     - ``trg_csr``: commit without a request
-     - ``a_commit_only``
-     - 22
+     - ``trg_ingress``: commit without a request
+     - ``a_commit_word``
+     - 5
    * - commit
-     - ``trg_csr``: commit while the jump tables are not ready
-     - ``a_commit_only``
-     - 4
+     - ``trg_ingress``: commit while the jump tables are not ready
+     - ``a_commit_word``
+     - 3
+   * - commit
+     - ``trg_ingress``: superframe flag taken without the valid bit
+     - ``a_commit_word``
+     - 5
+   * - commit
+     - ``trg_ingress``: the commit word carries the active set
+     - ``a_word_set``
+     - 6
    * - commit
      - ``trg_csr``: X seed committed from the Y shadow seed
      - ``a_commit_copy``
-     - 22
+     - 6
    * - commit
      - ``trg_csr``: datapath reset loads the shadow set
      - ``a_reset_default``
      - 1
    * - commit
-     - ``trg_ingress``: superframe start not gated by ``rst_n``
+     - ``trg_csr``: commit taken while ``rst_n`` is low
      - ``a_request_state``
-     - 22
+     - 6
    * - commit
-     - ``trg_lfsr_jump``: tables ready after 21 clocks
+     - ``trg_csr``: request reset by ``presetn`` directly
+     - ``a_request_state``
+     - 3
+   * - commit
+     - ``trg_lfsr_jump``: runs of five clocks
      - ``a_tables_ready``
-     - 21
+     - 5
+   * - commit
+     - ``trg_lfsr_jump``: no new run on a change of the taps
+     - ``a_tables_ready``
+     - 5
+   * - commit
+     - ``trg_lfsr_jump``: ready without the taps compare
+     - ``a_commit_word``
+     - 5
 
 Not proved
 ----------

@@ -48,17 +48,18 @@ are not buffered before placement. ``make pnr`` reads the same constraint
 file, so they stay false paths after placement and clock tree synthesis, and
 every timing figure in this chapter covers data pins only.
 
-Both resets are synchronous. Every register that they reset samples them at
-the rising edge of ``clk``, and they also enter the next-state logic of some
-registers in ``trg_csr`` and the jump engine (the commit decision, the
-counters, the power registers and the restart of the tables). The design
-therefore assumes that the system drives each reset from a register clocked
-by ``clk`` and asserts and releases it synchronously, and that the reset net
-with its buffer tree meets setup and hold at every register like a data
-input. A reset that changes close to an edge can be taken by some registers
-and missed by others, which splits its effect across two cycles. ``rst_n``
-reaches registers in every unit, so at LANES = 256 its tree must be built
-and timed when the block is integrated.
+Both resets are synchronous. Every register that ``rst_n`` resets samples it
+at the rising edge of ``clk``, and it also enters the next-state logic of some
+registers in ``trg_csr`` (the commit, the counters and the power registers).
+``presetn`` reaches one register, which drives ``pready`` and resets the
+register file of ``trg_csr`` one edge later. The design therefore assumes
+that the system drives each reset from a register clocked by ``clk`` and
+asserts and releases it synchronously, and that the reset net with its buffer
+tree meets setup and hold at every register like a data input. A change of
+``rst_n`` close to an edge can be taken by some registers and missed by
+others, which splits its effect across two cycles. ``rst_n`` reaches
+registers in every unit, so at LANES = 256 its tree must be built and timed
+when the block is integrated.
 
 Unit wrappers
 -------------
@@ -71,6 +72,83 @@ starts or ends at a register, so the unit's timing is complete without
 input and output delays, at any lane count. The widths of the buses come
 from ``trg_flat_pkg``. Before each run ``make synth`` elaborates the wrapper
 with slang and stops when a bus width does not match its fields.
+
+Every signal that passes from one unit to another leaves its unit from a
+register, apart from the two named below. A path between two units is then
+timed in two parts: the run of the sending unit ends at the register of the
+signal, and the run of the receiving unit starts at the wrapper register that
+stands for it, so together the unit runs time every such path. The signals
+that pass between units are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 22 42
+
+   * - Interface
+     - From
+     - To
+     - Signals
+   * - ``trg_cfg_if``
+     - trg_csr
+     - trg_ingress
+     - Active set and seeds, shadow set with seeds and taps, commit request
+   * - ``trg_cfg_if``
+     - trg_ingress
+     - trg_csr
+     - Superframe flag of the word in the input register, done flag and
+       taps of the jump engine
+   * - ``trg_cfg_if``
+     - trg_csr
+     - trg_fo_track
+     - Reinitialization
+   * - ``trg_nco_if``
+     - trg_ingress
+     - trg_fo_track
+     - Valid bit and sequence number of the word in the input register
+   * - ``trg_nco_if``
+     - trg_fo_track
+     - trg_ingress, trg_interp
+     - Lane phases
+   * - ``trg_stat_if``
+     - trg_ingress, trg_fo_track
+     - trg_csr
+     - FRAMED flag, FREQ increment
+   * - ``trg_stat_if``
+     - trg_slip, trg_comp
+     - trg_csr
+     - Slip records, power records, lock flag lookup
+   * - ``trg_stat_if``
+     - trg_csr
+     - trg_comp
+     - Lock flag
+   * - ``trg_pilot_if``
+     - trg_ingress
+     - trg_pilot_est
+     - Pilot slots of the word
+   * - ``trg_est_if``
+     - trg_pilot_est
+     - trg_interp, trg_fo_track
+     - Estimates, slope error
+   * - ``trg_word_if``
+     - trg_ingress, trg_interp, trg_bps
+     - trg_interp, trg_bps, trg_slip, trg_comp
+     - Raw, coarse and fine words
+   * - ``trg_fine_if``
+     - trg_bps
+     - trg_slip, trg_comp
+     - Fine index and pilot quadrants
+   * - ``trg_quad_if``
+     - trg_slip
+     - trg_comp
+     - Quadrant and slip flags
+
+Two signals are formed by logic after the last register of their unit.
+``cut_after`` of ``trg_pilot_if`` is formed in trg_ingress from the word in
+its input register and its commit decision, but trg_pilot_est does not use
+it, so no path starts from it. ``est_valid`` of ``trg_est_if`` is the AND of
+two registers of trg_pilot_est, and the run of trg_interp leaves the delay of
+that one gate out. The APB outputs of trg_csr leave the block, not a unit, and
+are described under APB read path.
 
 Cell counts and areas below count the cells inside the unit only. The
 wrapper registers are excluded. Cells per lane are the unit cells divided by
