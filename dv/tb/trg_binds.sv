@@ -1,8 +1,6 @@
 bind trg_csr trg_csr_sva u_csr_sva (
     .*,
     .bus_order_checks(tb_top.bus.bus_order_checks),
-    .sof_in       (cfg.sof_in),
-    .commit       (cfg.commit),
     .active       (cfg.cfg),
     .active_seed_x(cfg.seed_x),
     .active_seed_y(cfg.seed_y),
@@ -44,9 +42,6 @@ bind trg_ingress trg_ingress_sva #(
     .LANES(LANES)
 ) u_ingress_sva (
     .*,
-    .commit        (cfg.commit),
-    .tables_restart(cfg.tables_restart),
-    .tables_ready  (cfg.tables_ready),
     .engine_running(u_lfsr_jump.running),
     .framed_s2     (word_s2.framed),
     .pval_s2       (word_s2.pval),
