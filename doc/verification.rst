@@ -848,7 +848,7 @@ as their parts. Each unit is renamed to its definition name, with a number
 added where two definitions differ in parameters (``trg_delay_5``), flattened
 down to gates with redundant wire names purged, and written to its own file
 in ``$(BUILD)/gate/plain``. A unit port named after an interface member
-(``cfg.sof_in``) is renamed (``cfg_sof_in``) in every file, because Verilator
+(``cfg.sof_s1``) is renamed (``cfg_sof_s1``) in every file, because Verilator
 writes the wrapper of a library without escaped names. The step fails if any
 cell other than a gate or a unit is left, which is how a cell without a
 function is caught.

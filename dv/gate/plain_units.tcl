@@ -57,7 +57,7 @@ yosys setattr -mod -unset keep_hierarchy
 foreach name $names { yosys setattr -mod -set keep_hierarchy 1 $name }
 
 # Verilator writes the ports of a library wrapper without escapes, so a port
-# named after an interface member (cfg.sof_in) is renamed in every file
+# named after an interface member (cfg.sof_s1) is renamed in every file
 set ports {}
 foreach name $names {
   foreach wire [yosys tee -q -s result.string select -list $name/x:*] {
