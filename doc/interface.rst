@@ -269,9 +269,8 @@ Resets
        their snapshot and the power registers. ``pready`` is low meanwhile,
        so no transfer completes at an edge at which the register file takes
        its reset. It does not touch the active register set, the datapath,
-       STATUS.LOCK, STATUS.FRAMED or FREQ. Where the default taps differ
-       from the shadow taps before the reset, the jump tables are computed
-       again (see Commit).
+       STATUS.LOCK, STATUS.FRAMED or FREQ. The jump tables are computed
+       again after the reset of the register file (see Commit).
 
 Both resets must be applied after power-up, because no control register has
 an initial value. A reset of one clock is enough.
@@ -375,7 +374,7 @@ shadow value, and the active set cannot be read.
 The reset column gives the value after both resets. ``presetn`` alone resets
 every register except STATUS.LOCK, STATUS.FRAMED and FREQ, which belong to the
 datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 after
-``rst_n`` until the jump tables are ready (see Commit).
+either reset until the jump tables are ready (see Commit).
 
 .. list-table::
    :header-rows: 1
@@ -627,8 +626,9 @@ nothing. A commit always restarts context at its word.
 
 The jump tables depend on the shadow LFSR_TAPS only. The jump engine computes
 the tables of all three spacings in one run, and starts a run by itself after
-``rst_n`` and whenever the shadow taps differ from the taps of its last run.
-With e the last edge at which the shadow taps changed value or ``rst_n`` was
+``rst_n``, after the reset of the register file, and whenever the shadow taps
+differ from the taps of its last run. With e the last edge at which the
+shadow taps changed value, the register file took its reset or ``rst_n`` was
 sampled low, TABLES_READY reads 0 after edges e to e + 3 and 1 from edge
 e + 4 on, at every LANES. The first word that can commit on new taps is
 therefore the superframe-start word accepted at e + 4. Writes to MODE, and
@@ -682,6 +682,9 @@ commit at E is one taken by the word accepted there.
        counts the word.
    * - Write of COMMIT and ``rst_n`` asserted
      - The request is set.
+   * - Word accepted at t, and ``rst_n`` sampled low at t + 1
+     - The reset wins, so FREQ reads 0 after t + 1 and the increment of the
+       word never shows.
    * - SNAPSHOT and a counter increment
      - The snapshot receives the value before the increment, and the
        counter keeps the increment.

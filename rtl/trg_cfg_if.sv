@@ -2,23 +2,25 @@ interface trg_cfg_if
   import trg_pkg::*;
 ();
   // active set, loaded one edge after the commit word
-  word_cfg_t        cfg;
-  logic [31:0]      seed_x;
-  logic [31:0]      seed_y;
+  word_cfg_t             cfg;
+  logic      [     31:0] seed_x;
+  logic      [     31:0] seed_y;
   // shadow set and commit request
-  word_cfg_t        shadow;
-  logic [31:0]      shadow_seed_x;
-  logic [31:0]      shadow_seed_y;
-  logic [31:0]      shadow_taps;
-  logic             request;
+  word_cfg_t             shadow;
+  logic      [     31:0] shadow_seed_x;
+  logic      [     31:0] shadow_seed_y;
+  logic      [     31:0] shadow_taps;
+  logic                  request;
+  // register file out of its presetn reset
+  logic                  regs_live;
   // superframe start of the word in the input register
-  logic             sof_s1;
+  logic                  sof_s1;
   // jump engine: run finished, and the taps it ran on
-  logic             tables_done;
-  logic [31:0]      tables_taps;
+  logic                  tables_done;
+  logic      [     31:0] tables_taps;
   // reinitialization decided after word reinit_seq, applied k_lock(LANES) words later
-  logic             reinit_valid;
-  logic [SEQ_W-1:0] reinit_seq;
+  logic                  reinit_valid;
+  logic      [SEQ_W-1:0] reinit_seq;
 
   modport csr(
       output cfg,
@@ -29,6 +31,7 @@ interface trg_cfg_if
       output shadow_seed_y,
       output shadow_taps,
       output request,
+      output regs_live,
       input sof_s1,
       input tables_done,
       input tables_taps,
@@ -45,6 +48,7 @@ interface trg_cfg_if
       input shadow_seed_y,
       input shadow_taps,
       input request,
+      input regs_live,
       output sof_s1,
       output tables_done,
       output tables_taps

@@ -123,6 +123,7 @@ module trg_csr
   end
 
   assign pready = presetn_q;
+  assign cfg.regs_live = presetn_q;
   assign addr = {paddr[ADDR_W-1:2], 2'b00};
   assign access = psel && penable && presetn_q;
   assign write_access = access && pwrite;

@@ -217,15 +217,16 @@ module trg_ingress
   trg_lfsr_jump #(
       .LANES(LANES)
   ) u_lfsr_jump (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .taps    (cfg.shadow_taps),
-      .spacing (cfg.shadow.spacing),
-      .ready   (tables_ready),
-      .done    (cfg.tables_done),
-      .run_taps(cfg.tables_taps),
-      .matrix  (engine_matrix),
-      .rows    (engine_rows)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs_live(cfg.regs_live),
+      .taps     (cfg.shadow_taps),
+      .spacing  (cfg.shadow.spacing),
+      .ready    (tables_ready),
+      .done     (cfg.tables_done),
+      .run_taps (cfg.tables_taps),
+      .matrix   (engine_matrix),
+      .rows     (engine_rows)
   );
 
   trg_ingress_lfsr #(

@@ -5,6 +5,7 @@ module trg_lfsr_jump
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
+    input  logic                                regs_live,
     // shadow taps, and the shadow spacing that selects the matrix
     input  logic     [              31:0]       taps,
     input  spacing_e                            spacing,
@@ -49,8 +50,10 @@ module trg_lfsr_jump
   endfunction
 
   // run control
-  // A run starts after rst_n and whenever the shadow taps differ from those of
-  // the last run, also in the middle of a run.
+  // A run starts after rst_n, after the reset of the register file, and
+  // whenever the shadow taps differ from those of the last run, also in the
+  // middle of a run. The register file reset restarts it even where the taps
+  // keep their value, because the taps of a run after power-up are unknown.
   logic               running;
   logic [INDEX_W-1:0] clock_count;
   logic               start;
@@ -63,7 +66,7 @@ module trg_lfsr_jump
   assign ready = done && (run_taps == taps);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !regs_live) begin
       running     <= 1'b0;
       done        <= 1'b0;
       clock_count <= '0;

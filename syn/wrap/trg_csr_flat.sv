@@ -4,7 +4,7 @@ module trg_csr_flat
 #(
     localparam int IN_W  = 12 + 3 + 32 + 4 + 3 + 2 + 32 + 1 + NCO_W + 1 + SEQ_W + 2 * 4 + 2 * 10
         + 2 + CFG_W + SEQ_W + 5 + 2 * POW_W + SEQ_W,
-    localparam int OUT_W = 32 + 2 + 2 * CFG_W + 5 * 32 + 1 + 1 + SEQ_W + 1
+    localparam int OUT_W = 32 + 2 + 2 * CFG_W + 5 * 32 + 1 + 1 + 1 + SEQ_W + 1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -89,6 +89,7 @@ module trg_csr_flat
       cfg.shadow_seed_y,
       cfg.shadow_taps,
       cfg.request,
+      cfg.regs_live,
       cfg.reinit_valid,
       cfg.reinit_seq,
       stat.lock_flag

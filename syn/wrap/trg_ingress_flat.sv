@@ -3,7 +3,7 @@ module trg_ingress_flat
   import trg_flat_pkg::*;
 #(
     parameter  int LANES = 256,
-    localparam int IN_W  = 2 + 2 * LANES * 16 + 2 * CFG_W + 5 * 32 + 1 + LANES * PH_W,
+    localparam int IN_W  = 2 + 2 * LANES * 16 + 2 * CFG_W + 5 * 32 + 1 + 1 + LANES * PH_W,
     localparam int OUT_W = 2 + 32 + 1 + SEQ_W + 1 + pilot_bits(LANES) + word_bits(LANES, SYM_W)
 ) (
     input  logic             clk,
@@ -41,6 +41,7 @@ module trg_ingress_flat
     cfg.shadow_seed_y,
     cfg.shadow_taps,
     cfg.request,
+    cfg.regs_live,
     nco.lane_phase_early
   } = in_q;
 
