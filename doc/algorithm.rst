@@ -621,8 +621,8 @@ candidate offset is c_j = (Qv - Qp - u(n_j)) mod 4. The pilot passes the floor
 when its magnitude M is at least PILOT_FLOOR.
 
 Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
-when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
-fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
+when pilot j + 1 is not visible from the word of pilot j, or when pilot j + 1
+passes the floor and c_(j+1) = c_j. A slip is accepted at pilot j when
 pilot j passes the floor and c_j differs from the offset K_(j-1) in force.
 Then K_j = c_j. Otherwise K_j = K_(j-1). A pilot that fails the floor
 changes nothing.
@@ -655,7 +655,9 @@ offset of that pilot. The symbol's quadrant is q(n) = (u(n) + K(n)) mod 4.
 
 Events. An accepted slip counts one slip for its polarization and sets the
 slip flag of the word holding pilot j. Its corrected symbols are the symbols
-of the segment at or after the location whose words see pilot j.
+of the segment at or after the location whose words see pilot j. A wrong
+pilot that rule 1 takes back therefore counts two slips, one of them with the
+pilot as its only corrected symbol.
 
 Limits. A pilot is right when its reported quadrant Qv is the quadrant of its
 known value turned by the residual phase at the pilot (carrier phase less the
@@ -665,7 +667,8 @@ ends at pilot j by rule 2 or 3, unless c_j equals the offset in force, which
 needs a second turn in the same segment that takes the first one back. Noise
 can still make a turn cross a pilot: when pilot j is not right and a slip in
 its segment turns the payload by the same quarter turn as the pilot's error,
-or when rule 1 takes back a segment whose first part was right. At 8 dB and
+when rule 1 takes back a segment whose first part was right, or when the pilot
+fails the floor, which gives no decision. At 8 dB and
 1 MHz these cases remain, and the verification chapter gives their count.
 
 Final derotation
