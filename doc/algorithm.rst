@@ -621,8 +621,8 @@ candidate offset is c_j = (Qv - Qp - u(n_j)) mod 4. The pilot passes the floor
 when its magnitude M is at least PILOT_FLOOR.
 
 Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
-when pilot j + 1 is not visible from the word of pilot j, or when pilot j + 1
-passes the floor and c_(j+1) = c_j. A slip is accepted at pilot j when
+when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
+fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
 pilot j passes the floor and c_j differs from the offset K_(j-1) in force.
 Then K_j = c_j. Otherwise K_j = K_(j-1). A pilot that fails the floor
 changes nothing.
@@ -667,8 +667,10 @@ ends at pilot j by rule 2 or 3, unless c_j equals the offset in force, which
 needs a second turn in the same segment that takes the first one back. Noise
 can still make a turn cross a pilot: when pilot j is not right and a slip in
 its segment turns the payload by the same quarter turn as the pilot's error,
-when rule 1 takes back a segment whose first part was right, or when the pilot
-fails the floor, which gives no decision. At 8 dB and
+when rule 1 takes back a segment whose first part was right, or when a pilot
+fails the floor. Such a pilot gives no decision and confirms the pilot
+before it, so a wrong pilot followed by one that fails the floor turns the
+payload up to the largest step of the segment after them. At 8 dB and
 1 MHz these cases remain, and the verification chapter gives their count.
 
 Final derotation
