@@ -109,7 +109,7 @@ module trg_csr_sva
 
   always_ff @(posedge clk) begin
     taps_before  <= shadow_taps;
-    reset_before <= !rst_n;
+    reset_before <= !rst_n || !presetn_q;
   end
 
   assign table_event = reset_before || shadow_taps != taps_before;
