@@ -150,7 +150,8 @@ Output paths
        ``out_lock``, ``out_slip``
      - Registers.
    * - ``pready``
-     - A register that takes the value of ``presetn`` at every edge.
+     - A register that takes the value of ``presetn`` at every edge. The
+       register file takes its reset from the same register (see Resets).
    * - ``prdata``
      - Combinational from ``paddr``, ``psel`` and ``pwrite``. It shows the
        addressed register while ``psel`` is high and ``pwrite`` low, and is
@@ -254,43 +255,55 @@ Resets
        appear at the output. Clears the sequence number, the framing state,
        the NCO, the loop, all context, the lock state machine and the LFSR
        jump engine, and loads the documented defaults into the active
-       register set and the active jump tables. While it is asserted
-       ``in_valid`` is ignored and ``out_valid`` is low. The superframe in
-       progress is not resumed, and words stay unframed until the next
-       superframe start. The APB port keeps working. The shadow set, a
-       pending commit request, the counters, their snapshot and the power
-       registers keep their values. Note that the active set then differs
+       register set and the active jump tables. The jump engine then
+       computes the tables for the shadow taps again (see Commit). While it
+       is asserted ``in_valid`` is ignored and ``out_valid`` is low. The
+       superframe in progress is not resumed, and words stay unframed until
+       the next superframe start. The APB port keeps working. The shadow
+       set, a pending commit request, the counters, their snapshot and the
+       power registers keep their values. Note that the active set then differs
        from the shadow set until the next commit.
    * - ``presetn``
-     - Loads the defaults into the shadow register set, clears the commit
-       request, the counters, their snapshot and the power registers, and
-       holds ``pready`` low, so no transfer completes. It does not touch the
-       active register set, the datapath, STATUS.LOCK, STATUS.FRAMED or
-       FREQ. The LFSR jump engine restarts on the default shadow taps.
+     - Resets the register file one edge late: loads the defaults into the
+       shadow register set and clears the commit request, the counters,
+       their snapshot and the power registers. ``pready`` is low meanwhile,
+       so no transfer completes at an edge at which the register file takes
+       its reset. It does not touch the active register set, the datapath,
+       STATUS.LOCK, STATUS.FRAMED or FREQ. Where the default taps differ
+       from the shadow taps before the reset, the jump tables are computed
+       again (see Commit).
 
 Both resets must be applied after power-up, because no control register has
 an initial value. A reset of one clock is enough.
 
-A reset is in effect at every rising edge at which it is sampled low, and its
-effect shows in the cycle after such an edge. ``out_valid`` is low from the
-cycle after the first edge at which ``rst_n`` is sampled low, so a word due at
-the output in the cycle in which ``rst_n`` is first asserted still appears.
+A reset is in effect at every rising edge at which it is sampled low. The
+effect of ``rst_n`` shows in the cycle after such an edge. ``out_valid`` is
+low from the cycle after the first edge at which ``rst_n`` is sampled low, so
+a word due at the output in the cycle in which ``rst_n`` is first asserted
+still appears.
 The first word accepted after ``rst_n`` is the word present at the first edge
 at which ``rst_n`` is sampled high. A transfer in progress when ``rst_n`` is
 asserted completes normally.
 
 ``pready`` is low from the cycle after the first edge at which ``presetn`` is
-sampled low, and ``pslverr`` is low with it. An access phase that ends at that
-edge still completes with ``pready`` high, because ``pready`` was loaded at the
-edge before. A read in it returns the value held before the edge, with
-``pslverr`` set by the usual rules, and a write in it is lost. While
-``presetn`` is in effect ``prdata`` still shows the addressed register
-whenever ``psel`` is high and ``pwrite`` low. ``pready`` rises in the cycle
-after the first edge at which ``presetn`` is sampled high, so an access whose
-setup phase is in the first cycle after the reset completes without wait
-states. A transfer that reaches its access phase while ``presetn`` is in
-effect waits, because ``pready`` is low, and completes at the second edge at
-which ``presetn`` is sampled high.
+sampled low, and ``pslverr`` is low with it. The register file takes its reset
+at the edge after every edge at which ``presetn`` is sampled low, because its
+reset comes from the register that drives ``pready``. An access phase that
+ends at the first edge at which ``presetn`` is sampled low still completes
+with ``pready`` high, because ``pready`` was loaded at the edge before, and
+the transfer acts in full. A read returns the value held before the edge,
+with ``pslverr`` set by the usual rules, and a write takes effect before the
+reset lands at the next edge. A write of COMMIT there sets the request, so a
+superframe-start word accepted at the same edge can still commit (see
+Requests that meet). While ``presetn`` is in effect ``prdata`` still shows
+the addressed register whenever ``psel`` is high and ``pwrite`` low.
+``pready`` rises in the cycle after the first edge at which ``presetn`` is
+sampled high, which is the last edge at which the register file takes its
+reset, so an access whose setup phase is in the first cycle after the reset
+completes without wait states and sees the reset values. A transfer that
+reaches its access phase while ``presetn`` is in effect waits, because
+``pready`` is low, and completes at the second edge at which ``presetn`` is
+sampled high.
 
 APB4 protocol
 -------------
@@ -332,11 +345,12 @@ protocol therefore have the following outcomes.
    * - ``psel`` and ``penable`` held high after the edge that completed a
        transfer
      - Every further edge completes another transfer. A read is repeated
-       without side effects. A write is repeated, so a held write to MODE or
-       LFSR_TAPS restarts the jump engine at every edge, a held CLEAR zeroes
-       the counters at every edge, and a held COMMIT sets the request again
-       after a commit taken during the hold, which commits the set a second
-       time at a later superframe start.
+       without side effects. A write is repeated, so a held CLEAR zeroes the
+       counters at every edge, and a held COMMIT keeps the request set
+       through a commit taken during the hold, which commits the set a
+       second time at a later superframe start. A held write to MODE or
+       LFSR_TAPS writes the same value again, so the shadow taps change at
+       most at the first edge and the jump tables are computed once.
    * - ``paddr``, ``pwrite``, ``pwdata`` or ``pstrb`` changed between the
        setup and the access phase
      - The transfer uses the values at the edge at which it completes.
@@ -360,8 +374,8 @@ shadow value, and the active set cannot be read.
 
 The reset column gives the value after both resets. ``presetn`` alone resets
 every register except STATUS.LOCK, STATUS.FRAMED and FREQ, which belong to the
-datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 after either
-reset until the jump tables are ready (see Commit).
+datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 after
+``rst_n`` until the jump tables are ready (see Commit).
 
 .. list-table::
    :header-rows: 1
@@ -395,15 +409,16 @@ reset until the jump tables are ready (see Commit).
      - Bit 0 LOCK, the state of the lock state machine after the last word
        whose register effects have taken place (see Counters). Bit 1
        COMMIT_PENDING. Bit 2 TABLES_READY, the jump tables for the shadow
-       taps and spacing are ready. Bit 3 FRAMED, a superframe start has been
-       received since the datapath reset.
+       taps are ready (see Commit). Bit 3 FRAMED, a superframe start has
+       been received since the datapath reset.
    * - 0x00C
      - FREQ
      - RO
      - 0x00000000
-     - The NCO increment of the last accepted word in bits 23:0, with bit 23
-       repeated in bits 31:24. Units of 2^-24 turns per symbol. A positive
-       value removes a carrier phase that grows from symbol to symbol.
+     - The NCO increment of an accepted word in bits 23:0, with bit 23
+       repeated in bits 31:24, taken one edge after the word is accepted
+       (see Counters). Units of 2^-24 turns per symbol. A positive value
+       removes a carrier phase that grows from symbol to symbol.
    * - 0x010
      - MODE
      - RW
@@ -600,51 +615,71 @@ Commit
 ------
 
 The commit request bit is set by a write of 1 to CTRL.COMMIT and reads as
-STATUS.COMMIT_PENDING. The shadow set is copied to the active set at the
-first edge that accepts a superframe-start word while the request is set and
-the jump tables are ready. That word and every later word carry the new set,
-and the request clears at the same edge unless a write of COMMIT completes
-there too. A superframe start without a request commits nothing. A commit
-always restarts context at its word.
+STATUS.COMMIT_PENDING. A superframe-start word accepted at edge E commits
+when, after edge E, the request is set and TABLES_READY is 1. The word
+carries the shadow set as it stands after edge E, including a write that
+completes at E, with the jump tables of the shadow taps. At edge E + 1 the
+active set takes the values that the word carries, and every later word
+carries the active set. The request clears at E + 1 unless a write of COMMIT
+completes there too. CTRL.COMMIT, STATUS.COMMIT_PENDING and the active set
+therefore change at E + 1. A superframe start without a request commits
+nothing. A commit always restarts context at its word.
 
-The jump engine restarts at every completed write to MODE or LFSR_TAPS,
-whatever its strobes, and at every edge at which either reset is sampled low.
-With e the last such edge, TABLES_READY reads 0 after edges e to e + 19 and
-1 from edge e + 20 on, so the first edge that can commit on the new tables is
-e + 21. A commit at edge e itself still uses the tables of the previous run.
-Because either reset restarts the engine, no commit is taken at the first 20
-edges after a reset, and a superframe start there leaves a pending request
-pending.
+The jump tables depend on the shadow LFSR_TAPS only. The jump engine computes
+the tables of all three spacings in one run, and starts a run by itself after
+``rst_n`` and whenever the shadow taps differ from the taps of its last run.
+With e the last edge at which the shadow taps changed value or ``rst_n`` was
+sampled low, TABLES_READY reads 0 after edges e to e + 3 and 1 from edge
+e + 4 on, at every LANES. The first word that can commit on new taps is
+therefore the superframe-start word accepted at e + 4. Writes to MODE, and
+writes to LFSR_TAPS that leave its value unchanged, do not affect
+TABLES_READY. After a datapath reset no word accepted at edges e + 1 to
+e + 3 commits, and a superframe start there leaves a pending request pending.
 
 Requests that meet
 ------------------
+
+In the table, E is the edge that accepts a superframe-start word, and a
+commit at E is one taken by the word accepted there.
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
-   * - Same edge
+   * - Case
      - Outcome
-   * - Write to a mode register and a commit
-     - The active set receives the value from before the write, and the
-       write lands in the shadow set.
-   * - Read and a commit
+   * - Write to a mode register completing at E, and a commit at E
+     - The word and the active set take the written value.
+   * - Write to a mode register completing at E + 1, after a commit at E
+     - The active set takes the value from before the write, which the
+       word carries, and the write lands in the shadow set.
+   * - Write to MODE at E or earlier while a request is pending
+     - The commit is not delayed, because the tables of every spacing are
+       ready together.
+   * - Write to LFSR_TAPS with a new value completing at E, a request pending
+     - TABLES_READY reads 0 after E, so the word does not commit. The
+       request stays pending until a superframe start at which the tables
+       for the new taps are ready.
+   * - Read completing at E + 1, after a commit at E
      - The read returns the value from before the edge, so CTRL.COMMIT and
        STATUS.COMMIT_PENDING still read 1. The mode registers read the
        shadow set, which a commit does not change.
-   * - Write of COMMIT and a superframe start, no request pending
-     - No commit at that word. The request is set and waits for the next
-       superframe start.
-   * - Write of COMMIT and a commit
-     - The commit is taken with the shadow set from before the edge, and the
-       request stays set, so the set is committed again at the next
-       superframe start at which the tables are ready.
-   * - Write to LFSR_TAPS or MODE while a commit is pending
-     - The commit waits until the tables for the new values are ready.
-   * - Superframe start with a request pending, and ``rst_n`` asserted
+   * - Write of COMMIT completing at E, no request pending before
+     - The request is set after E, so the word commits if TABLES_READY is 1
+       after E, and the request then clears at E + 1.
+   * - Write of COMMIT completing at E + 1, after a commit at E
+     - The commit is taken and the request stays set, so the set is
+       committed again at the next superframe start at which the tables are
+       ready.
+   * - ``rst_n`` sampled low at E, a request pending
      - The reset wins, so the word is not accepted and nothing is
        committed. The active set takes the defaults and the request stays
        pending.
+   * - ``rst_n`` sampled low at E + 1, after the word at E met a pending
+       request and ready tables
+     - The word is discarded, so nothing is committed. The active set takes
+       the defaults, the request stays pending and the superframe counter
+       counts the word.
    * - Write of COMMIT and ``rst_n`` asserted
      - The request is set.
    * - SNAPSHOT and a counter increment
@@ -655,33 +690,53 @@ Requests that meet
    * - SNAPSHOT and CLEAR in one write
      - The snapshot receives the values before the clear, and the counters
        become 0.
-   * - ``presetn`` and any APB write
-     - The reset wins and the write is lost.
-   * - ``presetn`` and a commit
-     - The commit is taken with the shadow set from before the edge. The
-       shadow set then holds its defaults and the request is clear.
-   * - ``presetn`` and a counter increment or a closed lock window
+   * - ``presetn`` and any APB transfer
+     - A transfer that completes at the first edge at which ``presetn`` is
+       sampled low acts in full, and the register file takes its reset at
+       the next edge. ``pready`` is low at every edge at which the register
+       file takes its reset, so no transfer completes there.
+   * - ``presetn`` sampled low at E - 1, so that the register file takes its
+       reset at E
+     - The request is clear and the shadow set holds its defaults after E,
+       so the word does not commit.
+   * - ``presetn`` first sampled low at E, a request pending
+     - The word commits if TABLES_READY is 1 after E, and carries the shadow
+       set as it stands after E. At E + 1 the active set takes that set,
+       and the register file takes its reset, so the shadow set holds its
+       defaults and the request is clear.
+   * - ``presetn`` first sampled low at E + 1, after a commit at E
+     - The commit completes at E + 1, and the register file takes its reset
+       at E + 2.
+   * - Register file reset and a counter increment or a closed lock window
+       at the same edge
      - The reset wins, so the counters, their snapshot, PILOT_POWER and
        ERROR_POWER become 0 and the increment or the powers of the window
        are lost. STATUS.LOCK takes the state after the window, and
        STATUS.FRAMED is set by a superframe start at that edge.
    * - ``rst_n`` and ``presetn``
-     - Each reset has its own effect. The active and the shadow set take
-       their defaults, no request is pending and no word is accepted.
+     - Each reset has its own effect. The active set takes its defaults at
+       once and the shadow set one edge later. After that no request is
+       pending, and no word is accepted while ``rst_n`` is low.
 
 Counters
 --------
 
-The register effects of a word (the counters, STATUS.LOCK, PILOT_POWER and
-ERROR_POWER) take place at the edge LATENCY + 4 clocks after the edge that
-accepted it. An edge at which ``rst_n`` is sampled low discards every effect
+The register effects of a word (the slip, corrected-symbol and lock-loss
+counters, STATUS.LOCK, PILOT_POWER and ERROR_POWER) take place at the edge
+LATENCY + 4 clocks after the edge that accepted it. An edge at which ``rst_n`` is sampled low discards every effect
 due at that edge or later, also for words that have already left the output,
 so no effect of a word accepted before a datapath reset takes place after it.
 STATUS.LOCK therefore reads 0 from the cycle after that edge until words
 accepted after the reset bring the state machine back into lock, and the
-reset itself is not counted as a lock loss. The superframe counter counts at
-the edge that accepts the superframe-start word, STATUS.FRAMED is set at that
-edge, and FREQ takes the increment of each word at the edge that accepts it.
+reset itself is not counted as a lock loss.
+
+STATUS.FRAMED is set at the edge that accepts a superframe-start word, and the
+superframe counter counts the word at the next edge, also when ``rst_n`` is
+sampled low there. FREQ takes the increment of each accepted word at the edge
+after the one that accepts it. An edge at which ``rst_n`` is sampled low sets
+FREQ to 0 and wins over an increment due at that edge. A read that completes
+at edge X therefore returns the increment of the last word accepted at edge
+X - 2 or earlier, or 0 if ``rst_n`` was sampled low at a later edge before X.
 
 The live counters are 32 bits and saturate at 0xFFFFFFFF. Slips and corrected
 symbols count per polarization, and only for words with the lock flag set.
