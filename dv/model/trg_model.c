@@ -58,6 +58,7 @@ struct trg_core *trg_core_new(int lanes, int exact)
         core->out_data = (uint32_t *)allocate((size_t)core->out_cap * TRG_DATA_WORDS, sizeof(uint32_t));
 
     /* power-up state: defaults, tables ready */
+    core->presetn_last = 1;
     trg_regs_reset(core);
     trg_regs_default(&core->active);
     core->tables_trigger = -TRG_TABLES_BUSY;
@@ -242,8 +243,8 @@ static void datapath_reset(struct trg_core *core)
     core->lock_reg = 0;
     core->framed_reg = 0;
     core->freq_reg = 0;
+    core->freq_word = 0;
     trg_regs_default(&core->active);
-    core->tables_trigger = core->edge;
 }
 
 void trg_core_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, int in_sof,
@@ -252,7 +253,9 @@ void trg_core_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
 {
     int commit;
 
+    /* FREQ shows the increment of a word from the edge after its acceptance */
     core->edge++;
+    core->freq_reg = core->freq_word;
     trg_regs_edge(core, rst_n, presetn, in_valid, in_sof, apb_write, apb_addr, apb_wdata, apb_strb,
                   &commit);
     if (!rst_n) {
@@ -357,7 +360,15 @@ void *trg_model_copy(const void *model)
 
 void trg_model_drop_commit(void *model)
 {
-    ((struct trg_core *)model)->commit_pending = 0;
+    struct trg_core *core = (struct trg_core *)model;
+
+    core->commit_pending = 0;
+    core->commit_taken = 0;
+}
+
+uint32_t trg_model_commits(const void *model)
+{
+    return (uint32_t)((const struct trg_core *)model)->commits;
 }
 
 /* double-precision interface */

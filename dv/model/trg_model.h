@@ -44,6 +44,11 @@ void *trg_model_copy(const void *model);
 /* Drops a pending commit request, as if its write had not been made. */
 void trg_model_drop_commit(void *model);
 
+/* Number of commits taken since the model was made. A commit counts from
+ * the edge that accepts its word, and a datapath reset at the next edge
+ * takes it back. */
+uint32_t trg_model_commits(const void *model);
+
 /* Double-precision model of the same algorithm on the same interface.
  * Output symbols are doubles, I and Q interleaved per lane, X lanes first. */
 void *trg_dmodel_new(int lanes);

@@ -11,7 +11,7 @@
 #define TRG_K_LOCK_EXTRA 16
 #define TRG_K_FLAG 8
 #define TRG_PILOT_LEVEL 36
-#define TRG_TABLES_BUSY 20
+#define TRG_TABLES_BUSY 4
 #define TRG_REINIT_RING 4096
 
 /* blind phase search widths, equal to those of trg_pkg; a build may override
@@ -169,6 +169,10 @@ struct trg_core {
     struct trg_regs shadow;
     struct trg_regs active;
     int commit_pending;
+    int commit_taken;
+    int64_t commits;
+    int presetn_last;
+    int sof_last;
     int64_t tables_trigger;
     uint32_t counters[TRG_COUNTERS];
     uint32_t snapshot[TRG_COUNTERS];
@@ -177,6 +181,7 @@ struct trg_core {
     int lock_reg;
     int framed_reg;
     double freq_reg;
+    double freq_word;
 
     /* framing */
     int64_t next_index;

@@ -112,8 +112,7 @@ void trg_estimate_word(struct trg_core *core, struct trg_word *word)
         double base = prev->base + lanes * prev->inc;
         word->base = base - 16777216.0 * floor(base / 16777216.0);
     }
-    /* FREQ follows the word at its acceptance edge */
-    core->freq_reg = word->inc;
+    core->freq_word = word->inc;
     for (int i = 0; i < lanes; i++)
         trg_sym_at(core, word->index * lanes + i)->nco = nco_phase(core, word->base, word->inc, i);
 

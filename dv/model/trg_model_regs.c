@@ -69,8 +69,9 @@ static uint32_t saturate32(double value)
     return value >= 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)value;
 }
 
-/* ready after edge x. A write at edge e blocks commits at edges e + 1 to
- * e + 20 and reads low in STATUS after edges e to e + 19. */
+/* ready after edge x. A change of the shadow taps at edge e reads low in
+ * STATUS after edges e to e + TRG_TABLES_BUSY - 1, and a superframe start
+ * at edge e + TRG_TABLES_BUSY is the first that can commit. */
 static int tables_ready(const struct trg_core *core, int64_t edge)
 {
     return edge >= core->tables_trigger + TRG_TABLES_BUSY;
@@ -78,13 +79,17 @@ static int tables_ready(const struct trg_core *core, int64_t edge)
 
 void trg_regs_reset(struct trg_core *core)
 {
+    uint32_t taps = core->shadow.taps;
+
     trg_regs_default(&core->shadow);
     core->commit_pending = 0;
+    core->commit_taken = 0;
     memset(core->counters, 0, sizeof(core->counters));
     memset(core->snapshot, 0, sizeof(core->snapshot));
     core->pilot_power_reg = 0;
     core->error_power_reg = 0;
-    core->tables_trigger = core->edge;
+    if (core->shadow.taps != taps)
+        core->tables_trigger = core->edge;
 }
 
 void trg_apply_events(struct trg_core *core, uint32_t *delta)
@@ -112,17 +117,24 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
 {
     uint32_t delta[TRG_COUNTERS];
     int addr = apb_addr & 0xFFC;
-    int write = presetn && apb_write;
     int accepted_sof = rst_n && in_valid && in_sof;
+
+    /* the register file takes presetn one edge late, where pready is low */
+    int reset_registers = !core->presetn_last;
+    core->presetn_last = presetn;
+
+    /* the superframe counter counts a word at the edge after it, rst_n or not */
+    int count_sof = core->sof_last;
+    core->sof_last = accepted_sof;
 
     /* counters */
     memset(delta, 0, sizeof(delta));
     if (!rst_n)
         trg_drop_due_events(core);
     trg_apply_events(core, delta);
-    if (accepted_sof)
+    if (count_sof)
         delta[TRG_SUPERFRAMES]++;
-    int command = write && addr == ADDR_CTRL && (apb_strb & 1);
+    int command = apb_write && addr == ADDR_CTRL && (apb_strb & 1);
     if (command && (apb_wdata & 2))
         memcpy(core->snapshot, core->counters, sizeof(core->snapshot));
     if (command && (apb_wdata & 4)) {
@@ -134,15 +146,16 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
         }
     }
 
-    /* commit takes the shadow value from before this edge's write */
-    *commit = accepted_sof && core->commit_pending && tables_ready(core, core->edge - 1);
-    if (*commit) {
-        core->active = core->shadow;
+    /* a commit at the edge before clears the request here, unless rst_n
+     * discards its word and with it the commit */
+    if (core->commit_taken && rst_n)
         core->commit_pending = 0;
-    }
+    if (core->commit_taken && !rst_n)
+        core->commits--;
+    core->commit_taken = 0;
 
     /* writes */
-    if (write) {
+    if (apb_write) {
         uint32_t mask;
         uint32_t *reg = mode_register(&core->shadow, addr, &mask);
         if (reg) {
@@ -150,18 +163,28 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
             for (int b = 0; b < 4; b++)
                 if (apb_strb & (1 << b))
                     bytes |= 0xFFu << (8 * b);
-            *reg = ((*reg & ~bytes) | (apb_wdata & bytes)) & mask;
-            /* any completed write restarts the engine, whatever its strobes */
-            if (addr == ADDR_MODE || addr == ADDR_LFSR_TAPS)
+            uint32_t value = ((*reg & ~bytes) | (apb_wdata & bytes)) & mask;
+            if (addr == ADDR_LFSR_TAPS && value != *reg)
                 core->tables_trigger = core->edge;
+            *reg = value;
         }
-        /* a request written at the edge of a commit stays pending */
         if (command && (apb_wdata & 1))
             core->commit_pending = 1;
     }
 
-    if (!presetn)
+    if (reset_registers)
         trg_regs_reset(core);
+    if (!rst_n)
+        core->tables_trigger = core->edge;
+
+    /* The word takes the set as it stands after this edge's writes. The
+     * request reads as pending until the next edge. */
+    *commit = accepted_sof && core->commit_pending && tables_ready(core, core->edge);
+    if (*commit) {
+        core->active = core->shadow;
+        core->commit_taken = 1;
+        core->commits++;
+    }
 }
 
 uint32_t trg_regs_read(const struct trg_core *core, int apb_addr)

@@ -259,8 +259,10 @@ static void start(struct path *path, const struct run *run, int exact)
     trg_channel_set_phase(path->channel, run->linewidth, 0.0, run->phase);
     trg_channel_set_dispersion(path->channel, run->dispersion);
 
+    /* pready rises an edge after presetn, so the first write waits one edge */
     for (int k = 0; k < 4; k++)
         edge(path, 0, 0, 0, idle, 0, 0, 0);
+    edge(path, 1, 0, 0, idle, 0, 0, 0);
     edge(path, 1, 0, 0, idle, 1, 0x010, mode);
     edge(path, 1, 0, 0, idle, 1, 0x014, bps);
     edge(path, 1, 0, 0, idle, 1, 0x024, run->loop);
