@@ -5,6 +5,7 @@ package trg_tests_commit_pkg;
 
   import "DPI-C" function chandle trg_model_copy(chandle model);
   import "DPI-C" function void trg_model_drop_commit(chandle model);
+  import "DPI-C" function int unsigned trg_model_commits(chandle model);
 
   // where the COMMIT write completes against the superframe start that takes it
   typedef enum int {
@@ -24,12 +25,14 @@ package trg_tests_commit_pkg;
   typedef struct {
     chandle model;
     longint commit_word;
+    bit     first_edge;
     bit     request_due;
     longint differing;
   } late_t;
 
   class trg_commit_test extends trg_mode_test;
-    localparam int TABLE_BUSY = 20;
+    localparam int TABLE_BUSY = 4;
+    localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
     localparam int REDRAWS = 1000;
 
     step_t  plan[$];
@@ -42,13 +45,16 @@ package trg_tests_commit_pkg;
     longint late_differing[longint];
 
     // edges as the block samples them
-    longint edge_count;
-    longint accepted;
-    longint out_count;
-    bit     request;
-    longint tables_edge = -100;
-    bit     watching;
-    bit     unbroken;
+    longint    edge_count;
+    longint    accepted;
+    longint    out_count;
+    bit        request;
+    bit        request_clears;
+    bit [31:0] shadow_taps = DEFAULT_TAPS;
+    bit        presetn_before = 1'b1;
+    longint    tables_edge = -100;
+    bit        watching;
+    bit        unbroken;
 
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
@@ -77,49 +83,54 @@ package trg_tests_commit_pkg;
 
     // commit rule of the interface
 
-    // The jump engine is only bounded at 20 clocks, so a superframe start
-    // closer than that to a table write leaves the commit undecided.
+    // The request and the tables as they stand after this edge's writes
+    // decide, and a commit clears the request at the next edge.
     function void expect_commit(bit apb_write, bit [11:0] address);
-      bit sof = vif.rst_n === 1'b1 && vif.in_valid === 1'b1 && vif.in_sof === 1'b1;
+      bit        sof = vif.rst_n === 1'b1 && vif.in_valid === 1'b1 && vif.in_sof === 1'b1;
+      bit [31:0] taps_before = shadow_taps;
 
-      // the request and the tables from before this edge's write decide
-      if (sof && request) begin
-        if (edge_count <= tables_edge + TABLE_BUSY)
-          fail($sformatf("superframe start at word %0d only %0d clocks after a jump table write, commit undecided",
-                         accepted, edge_count - tables_edge));
+      if (request_clears) request = 1'b0;
+      request_clears = 1'b0;
+      if (apb_write && address == REG_LFSR_TAPS)
+        for (int b = 0; b < 4; b++) if (vif.pstrb[b]) shadow_taps[b*8+:8] = vif.pwdata[b*8+:8];
+      if (apb_write && address == REG_CTRL && vif.pstrb[0] && vif.pwdata[0]) request = 1'b1;
+      if (!presetn_before) begin
+        request = 1'b0;
+        shadow_taps = DEFAULT_TAPS;
+      end
+      presetn_before = vif.presetn === 1'b1;
+      if (shadow_taps != taps_before || vif.rst_n !== 1'b1) tables_edge = edge_count;
+
+      if (sof && request && edge_count >= tables_edge + TABLE_BUSY) begin
         expected_commits.push_back(accepted);
-        request = 1'b0;
+        request_clears = 1'b1;
       end
-
-      if (apb_write && vif.presetn === 1'b1) begin
-        if (address == REG_MODE || address == REG_LFSR_TAPS) tables_edge = edge_count;
-        if (address == REG_CTRL && vif.pstrb[0] && vif.pwdata[0]) request = 1'b1;
-      end
-      if (vif.presetn !== 1'b1) begin
-        request = 1'b0;
-        tables_edge = edge_count;
-      end
-      if (vif.rst_n !== 1'b1) tables_edge = edge_count;
     endfunction
 
     // late copies
 
-    // the model is read after the last edge, so it decides the next one
+    // A copy of the model is taken ahead of every superframe start, without
+    // its request, and kept where the model commits at that edge.
     task watch_commits();
-      bit [31:0] status;
-      late_t     entry;
+      late_t       entry;
+      int unsigned commits_before;
       forever begin
         settle();
         if (vif.rst_n === 1'b1 && vif.in_valid === 1'b1 && vif.in_sof === 1'b1) begin
-          status = trg_model_read(model, int'(REG_STATUS));
-          if (status[1] && status[2]) begin
-            model_commits.push_back(accepted);
-            entry.model = trg_model_copy(model);
-            trg_model_drop_commit(entry.model);
-            entry.commit_word = accepted;
-            entry.request_due = 1'b1;
-            entry.differing = 0;
-            late.push_back(entry);
+          commits_before = trg_model_commits(model);
+          entry.model = trg_model_copy(model);
+          trg_model_drop_commit(entry.model);
+          entry.commit_word = accepted;
+          entry.first_edge = 1'b1;
+          entry.request_due = 1'b1;
+          entry.differing = 0;
+          late.push_back(entry);
+          settle();
+          if (trg_model_commits(model) != commits_before) begin
+            model_commits.push_back(entry.commit_word);
+          end else begin
+            trg_model_free(late[$].model);
+            void'(late.pop_back());
           end
         end
       end
@@ -147,16 +158,20 @@ package trg_tests_commit_pkg;
       end
     endfunction
 
-    // A copy takes its request again at the superframe start that the block
-    // commits on, so it commits one superframe later.
+    // A copy misses a COMMIT written at the superframe start that the block
+    // commits on and takes its request again at a later edge, so it commits
+    // one superframe later.
     function void drive_late(bit apb_write);
       bit due;
+      bit write;
       foreach (late[k]) begin
-        due = late[k].request_due && !apb_write;
+        due = late[k].request_due && !late[k].first_edge && !apb_write;
+        write = apb_write && !(late[k].first_edge && {vif.paddr[11:2], 2'b00} == REG_CTRL && vif.pwdata[0]);
         trg_model_edge(late[k].model, vif.rst_n, vif.presetn, vif.in_valid, vif.in_sof, vif.in_data,
-                       due ? 1 : int'(apb_write), due ? int'(REG_CTRL) : int'(vif.paddr),
+                       due ? 1 : int'(write), due ? int'(REG_CTRL) : int'(vif.paddr),
                        due ? 1 : vif.pwdata, due ? 1 : int'(vif.pstrb));
         if (due) late[k].request_due = 1'b0;
+        late[k].first_edge = 1'b0;
       end
     endfunction
 
@@ -165,7 +180,7 @@ package trg_tests_commit_pkg;
       forever begin
         @(negedge vif.clk);
         edge_count++;
-        apb_write = vif.psel && vif.penable && vif.presetn && vif.pready === 1'b1 && vif.pwrite;
+        apb_write = vif.psel && vif.penable && vif.pready === 1'b1 && vif.pwrite;
 
         if (vif.rst_n === 1'b1 && vif.out_valid === 1'b1) begin
           compare_late();
@@ -377,7 +392,7 @@ package trg_tests_commit_pkg;
           default: ;
         endcase
         reg_write(REG_CTRL, 32'h1, 4'h1);
-        commit_word = sof_word + (plan[k].request == REQUEST_ON_SOF ? 2 : 1) * sf_words;
+        commit_word = sof_word + sf_words;
         steps_text.push_back(step_text(plan[k].est, plan[k].bps));
         planned_commits.push_back(commit_word);
 

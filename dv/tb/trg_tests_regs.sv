@@ -20,8 +20,11 @@ package trg_tests_regs_pkg;
     longint    lock_words;
     bit        lock_now;
     int        sof_writes;
-    bit [11:0] sof_write_addr;
-    bit [31:0] sof_write_data;
+    longint    edges_seen;
+    longint    sof_edge = -1;
+    longint    write_edge = -1;
+    bit [11:0] write_addr;
+    bit [31:0] write_data;
 
     string     counter_names[6] = '{"SLIPS_X", "SLIPS_Y", "CORR_X", "CORR_Y", "LOSSES", "SUPERFRAMES"};
 
@@ -226,27 +229,30 @@ package trg_tests_regs_pkg;
           lock_now = vif.out_lock === 1'b1;
           if (lock_now) lock_words++;
         end
-        if (vif.rst_n && vif.in_valid && vif.in_sof && vif.presetn && vif.psel && vif.penable &&
-            vif.pwrite && vif.pready === 1'b1) begin
-          sof_writes++;
-          sof_write_addr = vif.paddr;
-          sof_write_data = vif.pwdata;
+        edges_seen++;
+        if (vif.rst_n && vif.in_valid && vif.in_sof) sof_edge = edges_seen;
+        if (vif.psel && vif.penable && vif.pwrite && vif.pready === 1'b1) begin
+          write_edge = edges_seen;
+          write_addr = vif.paddr;
+          write_data = vif.pwdata;
+          if (write_edge == sof_edge) sof_writes++;
         end
       end
     endtask
 
     // a register write completes at the edge that accepts the channel's
-    // next superframe start
-    task write_at_sof(string reg_name, bit [31:0] data, string what);
-      int met = sof_writes;
+    // next superframe start, or the given number of edges after it
+    task write_at_sof(string reg_name, bit [31:0] data, string what, int after = 0);
       while (apb_busy) @(posedge vif.clk);
       apb_busy = 1'b1;
       hold_at_sof();
       stream.hold_sof = 1'b0;
+      repeat (after) settle();
       apb.write(offset_of(reg_name), data, reg_name == "CTRL" ? 4'h1 : 4'hf);
       apb_busy = 1'b0;
-      if (sof_writes != met + 1 || sof_write_addr != offset_of(reg_name) || sof_write_data != data)
-        fail($sformatf("%s: the write of %s did not meet a superframe start", what, reg_name));
+      if (write_edge != sof_edge + after || write_addr != offset_of(reg_name) || write_data != data)
+        fail($sformatf("%s: the write of %s did not complete %0d edges after a superframe start", what, reg_name,
+                       after));
     endtask
 
     // stimulus other than the channel
@@ -700,17 +706,16 @@ package trg_tests_regs_pkg;
       run_words(3 * sf_words);
       quiet_register_port();
 
-      // a mode register write at the commit edge lands in the shadow set only
+      // a mode register write at the commit edge is carried by the word
       stream.hold_sof = 1'b1;
-      seed_x = 32'h0000_3c3c;
-      write_named("SEED_X", seed_x);
+      write_named("SEED_X", 32'h0000_3c3c);
       command("CTRL_COMMIT");
-      channel_follow();
-      write_at_sof("SEED_X", 32'h0000_7e7e, "write and commit");
-      expect_pending(1'b0, "write and commit");
-      expect_named("SEED_X", 32'h0000_7e7e, "write and commit");
-      run_words(sf_words);
       seed_x = 32'h0000_7e7e;
+      channel_follow();
+      write_at_sof("SEED_X", seed_x, "write and commit");
+      expect_pending(1'b0, "write and commit");
+      expect_named("SEED_X", seed_x, "write and commit");
+      run_words(sf_words);
       commit_field("SEED_X", seed_x);
       quiet_register_port();
 
@@ -718,50 +723,52 @@ package trg_tests_regs_pkg;
       offset = 12;
       write_named("MODE", mode_word());
       command("CTRL_COMMIT");
+      offset = 12 ^ 7;
       channel_follow();
-      write_at_sof("MODE", mode_word() ^ prep("MODE_OFFSET", 7), "MODE write and commit");
+      write_at_sof("MODE", mode_word(), "MODE write and commit");
       expect_pending(1'b0, "MODE write and commit");
       run_words(sf_words);
       commit_field("MODE", header_mode());
       quiet_register_port();
 
-      // COMMIT written at a superframe start waits for the next one
+      // COMMIT written at a superframe start commits at that word
       stream.hold_sof = 1'b1;
       offset = 20;
       write_named("MODE", mode_word());
-      write_at_sof("CTRL", mask("CTRL_COMMIT"), "COMMIT at a superframe start");
-      expect_pending(1'b1, "COMMIT at a superframe start");
       channel_follow();
-      wait_commit("COMMIT at a superframe start");
+      write_at_sof("CTRL", mask("CTRL_COMMIT"), "COMMIT at a superframe start");
+      expect_pending(1'b0, "COMMIT at a superframe start");
       run_words(sf_words);
 
-      // a tables write while a commit is pending holds the commit back; the
-      // superframe start follows the write within the 20 clocks of the engine
+      // With a commit pending, a new LFSR_TAPS value written just before the
+      // superframe start holds the commit back, and a MODE write there does not.
       for (int kind = 0; kind < 2; kind++) begin
         stream.hold_sof = 1'b1;
         spacing = kind ? 32 : 64;
         offset = kind ? 17 : 33;
         write_named("MODE", mode_word());
         command("CTRL_COMMIT");
+        if (kind) begin
+          offset = 18;
+          channel_follow();
+        end
         hold_at_sof();
         while (apb_busy) @(posedge vif.clk);
         apb_busy = 1'b1;
-        if (kind) begin
-          offset = 18;
-          apb.write(offset_of("MODE"), mode_word());
-        end else begin
-          apb.write(offset_of("LFSR_TAPS"), next_taps);
-        end
+        if (kind) apb.write(offset_of("MODE"), mode_word());
+        else apb.write(offset_of("LFSR_TAPS"), next_taps);
         apb_busy = 1'b0;
         stream.hold_sof = 1'b0;
         wait_sof_sent();
         stream.hold_sof = 1'b1;
-        expect_pending(1'b1, kind ? "MODE write with a commit pending" : "LFSR_TAPS write with a commit pending");
-        taps = next_taps;
-        channel_follow();
-        tables_written();
+        expect_pending(!kind, kind ? "MODE write with a commit pending" : "LFSR_TAPS write with a commit pending");
+        if (!kind) begin
+          taps = next_taps;
+          channel_follow();
+          tables_written();
+        end
         stream.hold_sof = 1'b0;
-        wait_commit("tables write with a commit pending");
+        if (!kind) wait_commit("LFSR_TAPS write with a commit pending");
         run_words(2 * sf_words);
       end
 
@@ -773,20 +780,28 @@ package trg_tests_regs_pkg;
       snapshot(second);
       if (second[5] > 1) fail($sformatf("SUPERFRAMES %0d right after CLEAR", second[5]));
 
-      // SNAPSHOT and CLEAR at the superframe count
-      write_at_sof("CTRL", mask("CTRL_SNAPSHOT"), "SNAPSHOT at a count");
+      // SNAPSHOT and CLEAR at a superframe start, and at the count an edge later
+      write_at_sof("CTRL", mask("CTRL_SNAPSHOT"), "SNAPSHOT at a superframe start");
+      read_named("SUPERFRAMES", data);
+      snapshot(second);
+      if (second[5] != data + 1)
+        fail($sformatf("SUPERFRAMES %0d after the count, snapshot at the superframe start gave %0d", second[5], data));
+      write_at_sof("CTRL", mask("CTRL_SNAPSHOT"), "SNAPSHOT at a count", 1);
       read_named("SUPERFRAMES", data);
       snapshot(second);
       if (second[5] != data + 1)
         fail($sformatf("SUPERFRAMES %0d after the count, snapshot at the count gave %0d", second[5], data));
-      write_at_sof("CTRL", mask("CTRL_CLEAR"), "CLEAR at a count");
+      write_at_sof("CTRL", mask("CTRL_CLEAR"), "CLEAR at a superframe start");
+      snapshot(second);
+      if (second[5] != 1) fail($sformatf("SUPERFRAMES %0d after CLEAR at a superframe start", second[5]));
+      write_at_sof("CTRL", mask("CTRL_CLEAR"), "CLEAR at a count", 1);
       snapshot(second);
       if (second[5] != 0) fail($sformatf("SUPERFRAMES %0d after CLEAR at a count", second[5]));
-      write_at_sof("CTRL", mask("CTRL_CLEAR") | mask("CTRL_SNAPSHOT"), "SNAPSHOT and CLEAR at a count");
+      write_at_sof("CTRL", mask("CTRL_CLEAR") | mask("CTRL_SNAPSHOT"), "SNAPSHOT and CLEAR at a count", 1);
       snapshot(second);
       if (second[5] != 0) fail($sformatf("SUPERFRAMES %0d after CLEAR at a count", second[5]));
 
-      // presetn wins over a write in its access phase
+      // a write that completes at the first edge of presetn is followed by the reset
       write_under_reset(1'b0, "SLIP", 32'h0000_0123);
       expect_named("SLIP", default_value("SLIP"), "write under presetn");
       tables_written();
@@ -933,13 +948,19 @@ package trg_tests_regs_pkg;
       access(1'b1, offset_of("SEED_Y") | 12'h3, 32'h0bad_cafe, 4'hf, data, error);
       expect_named("SEED_Y", 32'h0bad_cafe, "write at SEED_Y + 3");
 
-      // TABLES_READY drops after a MODE write and returns within 20 clocks
+      // TABLES_READY stays set through a MODE write, drops after a new
+      // LFSR_TAPS value and returns within 20 clocks
       write_named("MODE", default_value("MODE"));
       read_named("STATUS", data);
-      if (field("STATUS_TABLES_READY", data) != 0) fail($sformatf("STATUS %h right after a MODE write", data));
+      if (field("STATUS_TABLES_READY", data) != 1) fail($sformatf("STATUS %h right after a MODE write", data));
+      read_named("LFSR_TAPS", value);
+      write_named("LFSR_TAPS", ~value);
+      read_named("STATUS", data);
+      if (field("STATUS_TABLES_READY", data) != 0) fail($sformatf("STATUS %h right after an LFSR_TAPS write", data));
       clocks(20);
       read_named("STATUS", data);
-      if (field("STATUS_TABLES_READY", data) != 1) fail($sformatf("STATUS %h 20 clocks after a MODE write", data));
+      if (field("STATUS_TABLES_READY", data) != 1)
+        fail($sformatf("STATUS %h 20 clocks after an LFSR_TAPS write", data));
 
       // the shadow set is the test's again before traffic resumes
       stream.running = 1'b1;

@@ -156,9 +156,10 @@ package trg_tests_reset_pkg;
     endtask
 
     // Transfers meeting presetn under traffic. An access phase that ends at
-    // the first low edge completes there and a write in it is lost. A
-    // transfer whose access phase meets the reset waits until the second
-    // high edge, and a write in it lands.
+    // the first low edge completes there, and a write in it acts before the
+    // register file takes the reset at the next edge. A transfer whose access
+    // phase meets the reset waits until the second high edge, and a write in
+    // it lands.
     task test_apb_presetn();
       logic [31:0] rdata;
       bit          error;
