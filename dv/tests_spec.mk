@@ -1,9 +1,9 @@
 DV_TB_EXTRA += dv/tb/trg_tests_spec.sv
 
 # label, test, seed, plusargs; run with the main list on the model of DV_LANES.
-# spec_apb_sequences and spec_tables_writes drive bus sequences outside the
-# protocol, so they hold the bus order assertions of the trg_csr checker off
-# while they do.
+# spec_apb_sequences, spec_tables_writes, spec_tables_edge, spec_commit_early
+# and spec_freq_edge drive bus sequences outside the protocol, so they hold
+# the bus order assertions of the trg_csr checker off while they do.
 DV_TESTS += \
 	spec_reset_defaults:spec_reset_defaults:401: \
 	spec_presetn_keep:spec_presetn_keep:402: \
@@ -18,4 +18,7 @@ DV_TESTS += \
 	spec_event_meet:spec_event_meet:411: \
 	spec_reset_sof:spec_reset_sof:412: \
 	spec_rst_n_port:spec_rst_n_port:413: \
-	spec_tables_writes:spec_tables_writes:414:
+	spec_tables_writes:spec_tables_writes:414: \
+	spec_commit_early:spec_commit_early:415: \
+	spec_presetn_write:spec_presetn_write:416: \
+	spec_freq_edge:spec_freq_edge:417:

@@ -6,11 +6,13 @@ package trg_tests_spec_pkg;
   import trg_stream_pkg::*;
   import trg_tests_perf_pkg::K_FO;
   import trg_tests_commit_pkg::trg_model_copy;
+  import trg_tests_commit_pkg::trg_model_commits;
 
   localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
   localparam bit [31:0] DEFAULT_SEED_X = 32'h0000_0001;
   localparam bit [31:0] DEFAULT_SEED_Y = 32'h0000_ace1;
-  localparam int TABLES_BUSY = 20;
+  localparam bit [31:0] OTHER_TAPS = 32'h8020_0003;
+  localparam int TABLES_BUSY = 4;
 
   // what the block sampled at one edge
   typedef struct {
@@ -23,6 +25,7 @@ package trg_tests_spec_pkg;
     bit [11:0] addr;
     bit [31:0] wdata;
     bit [3:0]  strb;
+    bit        restart;
   } sampled_t;
 
   // one edge of stimulus drawn ahead, so that a copy of the model can run it first
@@ -33,30 +36,41 @@ package trg_tests_spec_pkg;
     int    index;
   } planned_t;
 
-  // a transfer placed to complete at an offset into the planned edges
+  // a transfer placed to complete at an offset into the planned edges; a
+  // held one completes again at each of the held - 1 edges after it
   typedef struct {
     int        at;
+    int        held;
     bit        write;
     bit [11:0] addr;
     bit [31:0] data;
+    bit [3:0]  strb;
     bit [31:0] got;
   } access_t;
 
   class trg_spec_test extends trg_mode_test;
     // last edge that restarted the jump engine, and what the last edges held
-    longint   trigger_edge = -100;
-    sampled_t history[$];
-    longint   sof_edges[$];
+    longint    trigger_edge = -100;
+    sampled_t  history[$];
+    longint    sof_edges[$];
+    bit [31:0] shadow_taps = DEFAULT_TAPS;
+    bit        presetn_before = 1'b1;
 
     // active framing, as the channel must follow it
     int        active_offset;
     bit [31:0] active_seed_x = DEFAULT_SEED_X;
+    bit [31:0] active_taps = DEFAULT_TAPS;
 
     // planned edges, with the transfers and resets placed on them
     planned_t  planned[$];
     access_t   accesses[$];
     int        presetn_at = -1;
     int        rst_n_at = -1;
+
+    // the register port before each planned edge: prdata, pready, pslverr
+    bit [31:0] bus_data[int];
+    bit        bus_ready[int];
+    bit        bus_error[int];
 
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
@@ -66,7 +80,8 @@ package trg_tests_spec_pkg;
       return name inside {"spec_reset_defaults", "spec_presetn_keep", "spec_tables_edge",
                           "spec_commit_meet", "spec_apb_strobes", "spec_apb_sequences", "spec_lock_reserved",
                           "spec_format_reserved", "spec_freq_limit", "spec_event_meet", "spec_reset_sof",
-                          "spec_rst_n_port", "spec_tables_writes"};
+                          "spec_rst_n_port", "spec_tables_writes", "spec_commit_early",
+                          "spec_presetn_write", "spec_freq_edge"};
     endfunction
 
     // edges
@@ -87,16 +102,23 @@ package trg_tests_spec_pkg;
         s.addr    = {vif.paddr[11:2], 2'b00};
         s.wdata   = vif.pwdata;
         s.strb    = vif.pstrb;
+        s.restart = restarts(s);
         if (s.sof) sof_edges.push_back(s.index);
-        if (restarts(s)) trigger_edge = s.index;
+        if (s.restart) trigger_edge = s.index;
         history.push_front(s);
         if (history.size() > 64) void'(history.pop_back());
       end
     endtask
 
-    // an edge that restarts the jump engine: either reset, or a MODE or LFSR_TAPS write
-    static function bit restarts(sampled_t s);
-      return !s.rst_n || !s.presetn || (s.write && (s.addr == REG_MODE || s.addr == REG_LFSR_TAPS));
+    // The jump engine restarts at rst_n and where the shadow taps change,
+    // by a write or by the register file reset an edge after presetn.
+    function bit restarts(sampled_t s);
+      bit [31:0] previous = shadow_taps;
+      if (s.write && s.addr == REG_LFSR_TAPS)
+        for (int b = 0; b < 4; b++) if (s.strb[b]) shadow_taps[b*8+:8] = s.wdata[b*8+:8];
+      if (!presetn_before) shadow_taps = DEFAULT_TAPS;
+      presetn_before = s.presetn;
+      return !s.rst_n || shadow_taps != previous;
     endfunction
 
     // after settle(), the edge that samples what is driven now
@@ -114,47 +136,10 @@ package trg_tests_spec_pkg;
       return trg_model_read(model, int'(REG_CTRL)) & 32'h1;
     endfunction
 
-    // words driven here edge by edge, the stream driver stopped
-
-    task drive_word();
-      data_t  data;
-      pilot_t pilot;
-      int     sof;
-      int     index;
-      settle();
-      index = trg_channel_next(channel, data, sof, pilot);
-      vif.in_valid = 1'b1;
-      vif.in_sof   = sof[0];
-      vif.in_data  = data;
-      vif.in_index = index;
-    endtask
-
-    task drive_idle();
-      settle();
-      vif.in_valid = 1'b0;
-      vif.in_sof   = trg_rng_below(rng, 2) != 0;
-      vif.in_data  = '0;
-      vif.in_index = -1;
-    endtask
-
-    // every word up to the channel's next superframe start, which is left unsent
-    task drive_to_sof();
-      while (trg_channel_peek_sof(channel) == 0) drive_word();
-    endtask
-
-    function void frame(int frame_offset, bit [31:0] frame_seed_x);
-      trg_channel_set_frame(channel, 1, format, spacing, frame_offset, taps, frame_seed_x, seed_y,
+    function void frame(int frame_offset, bit [31:0] frame_seed_x, bit [31:0] frame_taps);
+      trg_channel_set_frame(channel, 1, format, spacing, frame_offset, frame_taps, frame_seed_x, seed_y,
                             sf_words);
     endfunction
-
-    // the stimulus of the caller meets the edge that accepts the channel's
-    // next superframe start; returns just after the drivers of that edge
-    task sof_edge_begin();
-      hold_at_sof();
-      stream.hold_sof = 1'b0;
-      settle();
-      if (!(vif.in_valid === 1'b1 && vif.in_sof === 1'b1)) fail("no superframe start on the bus");
-    endtask
 
     // tests
 
@@ -315,89 +300,130 @@ package trg_tests_spec_pkg;
       check_ber_zero(1);
     endtask
 
-    // A superframe start at edge e + 20 after the last restart e of the jump
-    // engine commits nothing and one at e + 21 commits. The restart comes
-    // from a MODE write, an LFSR_TAPS write without strobes, rst_n or presetn.
+    // A superframe start at edge e + delta after a restart of the jump engine
+    // at edge e commits from delta = TABLES_BUSY on, and STATUS is held
+    // across the edges where TABLES_READY rises. A MODE write, LFSR_TAPS
+    // written without strobes or with the value it holds, and presetn over
+    // the default taps restart nothing, so a superframe start at e (the edge
+    // of the last write) or at e + 1 commits.
     task boundary_round(int kind, int delta);
-      longint    e;
-      bit        regs_done;
-      bit        expect_commit = delta > TABLES_BUSY;
-      string     kinds[4] = '{"MODE write", "LFSR_TAPS write without strobes", "rst_n", "presetn"};
+      string     kinds[7] = '{"LFSR_TAPS write of a new value", "rst_n", "presetn over other taps", "MODE write",
+                              "LFSR_TAPS write without strobes", "LFSR_TAPS write of the value it holds",
+                              "presetn over the default taps"};
+      bit        restart = kind < 3;
+      bit        expect_commit = !restart || delta >= TABLES_BUSY;
       string     what = $sformatf("%s, superframe start at e + %0d", kinds[kind], delta);
-      int        new_offset = active_offset;
-      bit [31:0] new_seed_x = active_seed_x;
-      drive_to_sof();
+      longint    first;
+      int        e;
+      int        last_write;
+      int        hold_from;
+      int        sof_at;
+      int        ctrl_at;
+      bit [31:0] ready;
+      quiet_register_port();
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      case (kind)
+        0: begin
+          taps = taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
+          place(1, 1'b1, REG_CTRL, 32'h1);
+          place(3, 1'b1, REG_LFSR_TAPS, taps);
+          e = 3;
+          last_write = 3;
+        end
+        1: begin
+          offset = (active_offset + 11) % spacing;
+          place(1, 1'b1, REG_MODE, mode_word());
+          place(3, 1'b1, REG_CTRL, 32'h1);
+          rst_n_at = 5;
+          e = 5;
+          last_write = 3;
+          // rst_n brings the active set back to the defaults
+          active_offset = 0;
+          active_seed_x = DEFAULT_SEED_X;
+          active_taps = DEFAULT_TAPS;
+        end
+        2: begin
+          // the register file reset at edge 2 brings the default taps
+          if (taps == DEFAULT_TAPS) fail($sformatf("%s: shadow taps %h", what, taps));
+          presetn_at = 1;
+          offset = 0;
+          seed_x = DEFAULT_SEED_X;
+          taps = DEFAULT_TAPS;
+          place(3, 1'b1, REG_CTRL, 32'h1);
+          e = 2;
+          last_write = 3;
+        end
+        6: begin
+          // the shadow set holds the defaults, and a new seed makes the commit visible
+          if (taps != DEFAULT_TAPS) fail($sformatf("%s: shadow taps %h", what, taps));
+          presetn_at = 1;
+          offset = 0;
+          seed_x = trg_rng_u32(setup) | 1;
+          place(3, 1'b1, REG_SEED_X, seed_x);
+          place(5, 1'b1, REG_CTRL, 32'h1);
+          e = 5;
+          last_write = 5;
+        end
+        3: begin
+          offset = (active_offset + 5) % spacing;
+          place(1, 1'b1, REG_CTRL, 32'h1);
+          place(3, 1'b1, REG_MODE, mode_word());
+          e = 3;
+          last_write = 3;
+        end
+        default: begin
+          seed_x = trg_rng_u32(setup) | 1;
+          place(1, 1'b1, REG_SEED_X, seed_x);
+          place(3, 1'b1, REG_CTRL, 32'h1);
+          place(5, 1'b1, REG_LFSR_TAPS, kind == 4 ? ~taps : taps, kind == 4 ? 4'h0 : 4'hf);
+          e = 5;
+          last_write = 5;
+        end
+      endcase
 
-      regs_done = 1'b0;
-      fork
-        begin
-          case (kind)
-            0, 1: begin
-              new_offset = (active_offset + 5 + 2 * kind) % spacing;
-              offset = new_offset;
-              reg_write(REG_MODE, mode_word());
-              reg_write(REG_CTRL, 32'h1, 4'h1);
-              if (kind == 1) reg_write(REG_LFSR_TAPS, 32'hffff_ffff, 4'h0);
-            end
-            2: begin
-              new_offset = (active_offset + 11) % spacing;
-              offset = new_offset;
-              reg_write(REG_MODE, mode_word());
-              reg_write(REG_CTRL, 32'h1, 4'h1);
-              clocks(2);
-              vif.rst_n <= 1'b0;
-              clocks(2);
-              vif.rst_n <= 1'b1;
-              clocks(1);
-              // rst_n brings the active set back to the defaults
-              active_offset = 0;
-              active_seed_x = DEFAULT_SEED_X;
-            end
-            default: begin
-              vif.presetn <= 1'b0;
-              clocks(2);
-              vif.presetn <= 1'b1;
-              clocks(1);
-              // the shadow set holds the defaults, and a new seed makes the commit visible
-              new_offset = 0;
-              offset = 0;
-              new_seed_x = trg_rng_u32(setup) | 1;
-              seed_x = new_seed_x;
-              reg_write(REG_SEED_X, new_seed_x);
-              reg_write(REG_CTRL, 32'h1, 4'h1);
-            end
-          endcase
-          regs_done = 1'b1;
-          // STATUS back to back across the edges where TABLES_READY rises
-          if (delta % 2) clocks(1);
-          while (next_edge() <= trigger_edge + TABLES_BUSY + 2) reg_check(REG_STATUS);
-        end
-        begin
-          // the superframe start goes to the bus for edge e + delta
-          while (!regs_done || next_edge() + 1 < trigger_edge + delta) drive_idle();
-          e = trigger_edge;
-          if (next_edge() + 1 > e + delta) fail($sformatf("%s: edge e + %0d already passed", what, delta));
-          frame(expect_commit ? new_offset : active_offset, expect_commit ? new_seed_x : active_seed_x);
-          drive_word();
-          if (next_edge() != e + delta || !(vif.in_valid && vif.in_sof))
-            fail($sformatf("%s: superframe start driven for edge %0d", what, next_edge()));
-          settle();
-          if (expect_commit && model_pending()) fail($sformatf("%s: the model did not take the commit", what));
-          if (!expect_commit && !model_pending()) fail($sformatf("%s: the model took the commit", what));
-        end
-      join
-      if (!expect_commit) frame(new_offset, new_seed_x);
-      active_offset = new_offset;
-      active_seed_x = new_seed_x;
-      notes.push_back($sformatf("%s: restart at edge %0d, superframe start at edge %0d, commit %0d", what, e,
-                                e + delta, expect_commit));
+      // the superframe start at e + delta, then STATUS and CTRL
+      sof_at = e + delta;
+      if (sof_at < last_write) fail($sformatf("%s: superframe start before the request", what));
+      plan_idle(sof_at);
+      if (expect_commit) frame(offset, seed_x, taps);
+      else frame(active_offset, active_seed_x, active_taps);
+      plan_words(1);
+      hold_from = e + 2 > last_write + 2 ? e + 2 : last_write + 2;
+      if (restart) place(hold_from, 1'b0, REG_STATUS, 0, 4'h0, e + TABLES_BUSY + 3 - hold_from);
+      ctrl_at = restart ? e + TABLES_BUSY + 5 : sof_at + 3;
+      place(ctrl_at, 1'b0, REG_CTRL);
+      first = next_edge();
+      play();
+
+      if (restart && restart_before(first + e + 1) != first + e)
+        fail($sformatf("%s: no restart at edge %0d", what, first + e));
+      if (!restart && restart_before(first + ctrl_at) >= first)
+        fail($sformatf("%s: restart at edge %0d", what, restart_before(first + ctrl_at)));
+      for (int x = hold_from; restart && x <= e + TABLES_BUSY + 2; x++) begin
+        ready = 32'(x - 1 >= e + TABLES_BUSY);
+        if (!bus_ready[x]) fail($sformatf("%s: the held STATUS read did not complete at edge %0d", what, first + x));
+        if (field("STATUS_TABLES_READY", bus_data[x]) != ready)
+          fail($sformatf("%s: STATUS %h read at edge %0d, restart at edge %0d", what, bus_data[x], first + x,
+                         first + e));
+      end
+      if (got_at(ctrl_at) != 32'(!expect_commit))
+        fail($sformatf("%s: CTRL %h read at edge %0d", what, got_at(ctrl_at), first + ctrl_at));
+      if (model_pending() == expect_commit)
+        fail($sformatf("%s: the model %s the commit", what, expect_commit ? "did not take" : "took"));
+      notes.push_back($sformatf("%s: restart at edge %0d, superframe start at edge %0d, commit %0d", what,
+                                first + e, first + sof_at, expect_commit));
 
       // the request left pending is taken at the next superframe start
-      drive_to_sof();
-      drive_word();
-      drive_to_sof();
-      if (model_pending()) fail($sformatf("%s: request still pending a superframe later", what));
-      expect_pending(1'b0, what);
+      active_offset = offset;
+      active_seed_x = seed_x;
+      active_taps = taps;
+      if (!expect_commit) begin
+        frame(offset, seed_x, taps);
+        stream.hold_sof = 1'b0;
+        wait_commit(what);
+      end
     endtask
 
     task start_bps_run();
@@ -417,13 +443,13 @@ package trg_tests_spec_pkg;
     endtask
 
     task test_tables_edge();
+      int rounds[14][2] = '{'{0, TABLES_BUSY - 1}, '{2, TABLES_BUSY - 1}, '{0, TABLES_BUSY}, '{2, TABLES_BUSY},
+                            '{1, TABLES_BUSY - 1}, '{1, TABLES_BUSY}, '{3, 0}, '{3, 1}, '{4, 0}, '{4, 1}, '{5, 0},
+                            '{5, 1}, '{6, 0}, '{6, 1}};
       start_bps_run();
-      quiet_register_port();
-      stream.running = 1'b0;
       active_offset = offset;
-      for (int kind = 0; kind < 4; kind++)
-        for (int delta = TABLES_BUSY; delta <= TABLES_BUSY + 1; delta++) boundary_round(kind, delta);
-      stream.running = 1'b1;
+      foreach (rounds[r]) boundary_round(rounds[r][0], rounds[r][1]);
+      stream.hold_sof = 1'b0;
       run_words(2 * sf_words);
       drain();
       check_ber_zero(1);
@@ -465,6 +491,7 @@ package trg_tests_spec_pkg;
       commit_offset_held(3);
       read_at_sof(REG_CTRL, data);
       if (data != 1) fail($sformatf("CTRL %h read at the commit edge", data));
+      settle();
       if (model_pending()) fail("read and commit: the model did not commit");
       run_words(sf_words);
       commit_offset_held(6);
@@ -477,23 +504,77 @@ package trg_tests_spec_pkg;
       if (data != mode_word()) fail($sformatf("MODE %h read at the commit edge", data));
       run_words(sf_words);
 
-      // COMMIT written at the edge of a commit: taken, and the request stays
+      // COMMIT written at the edge of a commit counts in that commit
       commit_offset_held(14);
       write_at_sof("CTRL", 32'h1, "COMMIT at a commit");
-      expect_pending(1'b1, "COMMIT at a commit");
-      stream.hold_sof = 1'b1;
-      offset = 17;
+      expect_pending(1'b0, "COMMIT at a commit");
+      run_words(sf_words);
+
+      // COMMIT written at the edge after a commit sets the request again
+      commit_offset_held(17);
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      plan_idle(1);
+      plan_words(1);
+      place(2, 1'b1, REG_CTRL, 32'h1);
+      place(4, 1'b0, REG_CTRL);
+      play();
+      if (got_at(4) != 1) fail($sformatf("CTRL %h after COMMIT at the edge after a commit", got_at(4)));
+      offset = 21;
       reg_write(REG_MODE, mode_word());
       channel_follow();
       stream.hold_sof = 1'b0;
-      wait_commit("second commit of a COMMIT written at a commit");
+      wait_commit("second commit of a COMMIT written after a commit");
+      run_words(sf_words);
+
+      // a MODE write at the edge after a commit lands in the shadow set only
+      commit_offset_held(23);
+      hold_at_sof();
+      stream.running = 1'b0;
+      offset = 27;
+      plan_start();
+      plan_idle(1);
+      plan_words(1);
+      place(2, 1'b1, REG_MODE, mode_word());
+      place(4, 1'b0, REG_CTRL);
+      place(6, 1'b0, REG_MODE);
+      play();
+      if (got_at(4) != 0 || got_at(6) != mode_word())
+        fail($sformatf("MODE write after a commit: CTRL %h MODE %h", got_at(4), got_at(6)));
+      stream.hold_sof = 1'b0;
+      run_words(sf_words);
+
+      // rst_n at the edge after a commit discards the word and the commit,
+      // and the superframe counter counts the word. The words up to the next
+      // superframe start are unframed, so their bit errors go to a point of
+      // their own.
+      trg_channel_set_point(channel, 2, 0);
+      commit_offset_held(29);
+      hold_at_sof();
+      stream.running = 1'b0;
+      reg_write(REG_CTRL, 32'h2, 4'h1);
+      reg_read(REG_SUPERFRAMES, data);
+      plan_start();
+      plan_idle(1);
+      plan_words(1);
+      rst_n_at = 2;
+      place(3, 1'b1, REG_CTRL, 32'h2);
+      place(5, 1'b0, REG_CTRL);
+      place(7, 1'b0, REG_SUPERFRAMES);
+      play();
+      if (got_at(5) != 1) fail($sformatf("CTRL %h after rst_n at the edge after a commit", got_at(5)));
+      if (got_at(7) != data + 1)
+        fail($sformatf("SUPERFRAMES %0d after rst_n at the edge after the count, %0d before", got_at(7), data));
+      if (!model_pending()) fail("rst_n after a commit: the model cleared the request");
+      stream.hold_sof = 1'b0;
+      wait_commit("request kept by rst_n at the edge after its commit");
       run_words(sf_words);
 
       // COMMIT written while rst_n is asserted: the request is set. The
       // words up to the next superframe start are unframed and derotated by
-      // the NCO alone, so their bit errors go to a point of their own.
+      // the NCO alone.
       stream.hold_sof = 1'b1;
-      trg_channel_set_point(channel, 2, 0);
       offset = 20;
       reg_write(REG_MODE, mode_word());
       while (apb_busy) @(posedge vif.clk);
@@ -519,8 +600,8 @@ package trg_tests_spec_pkg;
       trg_channel_set_point(channel, 3, sf_words);
       run_words(2 * sf_words);
 
-      // presetn at the commit edge: taken with the shadow set from before,
-      // then the shadow set holds the defaults and the request is clear
+      // presetn at the commit edge: the word takes the set, and the register
+      // file reset an edge later leaves the defaults and no request
       quiet_register_port();
       stream.hold_sof = 1'b1;
       offset = 25;
@@ -529,17 +610,23 @@ package trg_tests_spec_pkg;
       reg_write(REG_SEED_X, seed_x);
       reg_write(REG_CTRL, 32'h1, 4'h1);
       channel_follow();
-      sof_edge_begin();
-      vif.presetn = 1'b0;
-      settle();
-      vif.presetn = 1'b1;
-      s = sampled_at(vif.cycle - 1);
-      if (!s.sof || s.presetn) fail("presetn did not meet the commit edge");
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      plan_idle(1);
+      plan_words(1);
+      presetn_at = 1;
+      place(3, 1'b0, REG_CTRL);
+      place(5, 1'b0, REG_MODE);
+      place(7, 1'b0, REG_SEED_X);
+      play();
+      if (data_at(2) != 1 || got_at(3) != 0)
+        fail($sformatf("presetn at a commit: CTRL shows %h after the edge and %h after the next", data_at(2),
+                       got_at(3)));
+      if (got_at(5) != default_value("MODE") || got_at(7) != DEFAULT_SEED_X)
+        fail($sformatf("presetn at a commit: MODE %h SEED_X %h", got_at(5), got_at(7)));
       if (model_pending()) fail("presetn and commit: request left pending");
-      expect_named("MODE", default_value("MODE"), "shadow after presetn at a commit");
-      expect_named("SEED_X", DEFAULT_SEED_X, "shadow after presetn at a commit");
-      expect_pending(1'b0, "presetn at a commit");
-      tables_written();
+      stream.hold_sof = 1'b0;
       reading = 1'b1;
       run_words(3 * sf_words);
       drain();
@@ -601,8 +688,8 @@ package trg_tests_spec_pkg;
       if (counters[5] < value + 2)
         fail($sformatf("SUPERFRAMES %0d, %0d before a CLEAR without pstrb[0]", counters[5], value));
 
-      // writes of 0 leave a pending request, and a MODE write without
-      // strobes restarts the engine and changes nothing
+      // writes of 0 leave a pending request, and MODE and LFSR_TAPS writes
+      // without strobes change nothing and leave the tables ready
       quiet_register_port();
       stream.hold_sof = 1'b1;
       reg_write(REG_CTRL, 32'h1, 4'h1);
@@ -611,10 +698,14 @@ package trg_tests_spec_pkg;
       expect_pending(1'b1, "after writes of 0 to CTRL");
       reg_write(REG_MODE, 32'hffff_ffff, 4'h0);
       reg_read(REG_STATUS, data);
-      if (field("STATUS_TABLES_READY", data) != 0)
+      if (field("STATUS_TABLES_READY", data) != 1)
         fail($sformatf("STATUS %h after a MODE write without strobes", data));
       expect_value(REG_MODE, mode_word(), "MODE write without strobes");
-      repeat (12) reg_check(REG_STATUS);
+      reg_write(REG_LFSR_TAPS, ~taps, 4'h0);
+      reg_read(REG_STATUS, data);
+      if (field("STATUS_TABLES_READY", data) != 1)
+        fail($sformatf("STATUS %h after an LFSR_TAPS write without strobes", data));
+      expect_value(REG_LFSR_TAPS, taps, "LFSR_TAPS write without strobes");
       stream.hold_sof = 1'b0;
       wait_commit("request after writes of 0");
 
@@ -661,7 +752,7 @@ package trg_tests_spec_pkg;
       give_bus();
       expect_value(REG_SEED_Y, value, "write with psel low in the access phase");
 
-      // held reads repeat; a held MODE write restarts the engine at every edge
+      // held reads repeat; a held MODE write leaves the jump engine alone
       take_bus();
       bus(1'b1, 1'b0, 1'b0, REG_STATUS, 0, 4'h0);
       repeat (6) bus(1'b1, 1'b1, 1'b0, REG_STATUS, 0, 4'h0);
@@ -891,6 +982,22 @@ package trg_tests_spec_pkg;
       end
     endfunction
 
+    // the channel's next words, the first of them a superframe start unless told
+    function void plan_words(int words, bit from_sof = 1'b1);
+      data_t    data;
+      pilot_t   pilot;
+      int       sof;
+      planned_t edge_plan;
+      for (int w = 0; w < words; w++) begin
+        edge_plan.index = trg_channel_next(channel, data, sof, pilot);
+        edge_plan.valid = 1'b1;
+        edge_plan.sof   = sof[0];
+        edge_plan.data  = data;
+        if (w == 0 && from_sof && !sof[0]) fail("the channel is not at a superframe start");
+        planned.push_back(edge_plan);
+      end
+    endfunction
+
     function void plan_idle(int edges);
       planned_t edge_plan;
       edge_plan.index = -1;
@@ -900,18 +1007,26 @@ package trg_tests_spec_pkg;
       repeat (edges) planned.push_back(edge_plan);
     endfunction
 
-    function void place(int at, bit write, bit [11:0] addr, bit [31:0] data = 0);
+    function void place(int at, bit write, bit [11:0] addr, bit [31:0] data = 0, bit [3:0] strb = 4'hf,
+                        int held = 1);
       access_t access;
       if (at < 1) fail($sformatf("a transfer placed at edge offset %0d has no setup phase", at));
       foreach (accesses[k])
-        if (accesses[k].at > at - 2 && accesses[k].at < at + 2)
+        if (accesses[k].at - 1 < at + held && at - 1 < accesses[k].at + accesses[k].held)
           fail($sformatf("transfers placed at edge offsets %0d and %0d overlap", accesses[k].at, at));
       access.at    = at;
+      access.held  = held;
       access.write = write;
       access.addr  = addr;
       access.data  = data;
+      access.strb  = write ? strb : 4'h0;
       access.got   = 0;
       accesses.push_back(access);
+    endfunction
+
+    function bit [31:0] data_at(int at);
+      if (!bus_data.exists(at)) fail($sformatf("edge offset %0d was not played", at));
+      return bus_data[at];
     endfunction
 
     function bit [31:0] got_at(int at);
@@ -948,9 +1063,18 @@ package trg_tests_spec_pkg;
       longint first = next_edge();
       int     last = planned.size() - 1;
       bit     reset_seen = presetn_at >= 0 || rst_n_at >= 0;
-      foreach (accesses[k]) if (accesses[k].at > last) last = accesses[k].at;
+      bit     held = 1'b0;
+      foreach (accesses[k]) begin
+        if (accesses[k].at + accesses[k].held - 1 > last) last = accesses[k].at + accesses[k].held - 1;
+        if (accesses[k].held > 1) held = 1'b1;
+      end
       if (presetn_at > last) last = presetn_at;
       if (rst_n_at > last) last = rst_n_at;
+      bus_data.delete();
+      bus_ready.delete();
+      bus_error.delete();
+      // held transfers are outside the protocol that the checker's bus order assertions expect
+      if (held) vif.bus_order_checks = 1'b0;
       apb_busy = 1'b1;
       for (int t = 0; t <= last + 1; t++) begin
         if (t > 0) settle();
@@ -971,21 +1095,25 @@ package trg_tests_spec_pkg;
         vif.psel    = 1'b0;
         vif.penable = 1'b0;
         foreach (accesses[k])
-          if (t == accesses[k].at - 1 || t == accesses[k].at) begin
+          if (t >= accesses[k].at - 1 && t < accesses[k].at + accesses[k].held) begin
             vif.psel    = 1'b1;
-            vif.penable = t == accesses[k].at;
+            vif.penable = t >= accesses[k].at;
             vif.pwrite  = accesses[k].write;
             vif.paddr   = accesses[k].addr;
             vif.pwdata  = accesses[k].data;
-            vif.pstrb   = accesses[k].write ? 4'hf : 4'h0;
+            vif.pstrb   = accesses[k].strb;
           end
-        // the read data shows from the setup phase on and is sampled before the edge
-        foreach (accesses[k])
-          if (t == accesses[k].at && !accesses[k].write) begin
-            #0.6;
-            accesses[k].got = vif.prdata;
-          end
+        // the read data shows from the setup phase on and is sampled before
+        // the edge; the idle edge at the end returns right after its drivers
+        if (t <= last) begin
+          #0.6;
+          bus_data[t]  = vif.prdata;
+          bus_ready[t] = vif.pready === 1'b1;
+          bus_error[t] = vif.pslverr === 1'b1;
+        end
       end
+      foreach (accesses[k]) if (!accesses[k].write) accesses[k].got = bus_data[accesses[k].at];
+      if (held) vif.bus_order_checks = 1'b1;
       apb_busy = 1'b0;
       if (reset_seen) tables_written();
       planned.delete();
@@ -1240,7 +1368,7 @@ package trg_tests_spec_pkg;
     // last edge before the given one that restarted the jump engine, or
     // far back when the history holds none
     function longint restart_before(longint edge_index);
-      foreach (history[k]) if (history[k].index < edge_index && restarts(history[k])) return history[k].index;
+      foreach (history[k]) if (history[k].index < edge_index && history[k].restart) return history[k].index;
       return edge_index - 100;
     endfunction
 
@@ -1366,15 +1494,19 @@ package trg_tests_spec_pkg;
       status_check(what);
     endtask
 
-    // Only writes of MODE and LFSR_TAPS restart the jump engine. Other
-    // writes, writes that set pslverr, reads, and MODE and LFSR_TAPS writes
-    // whose psel drops in the access phase come after the tables are ready
-    // for a pending commit, and the superframe start after them commits.
-    // A held LFSR_TAPS write restarts the engine at every edge.
+    // Only a change of the shadow taps restarts the jump engine. Writes of
+    // other registers and of LFSR_TAPS with the value it holds, writes that
+    // set pslverr, reads, and MODE and LFSR_TAPS writes whose psel drops in
+    // the access phase come after the tables are ready for a pending commit,
+    // and the superframe start after them commits. A held LFSR_TAPS write
+    // restarts the engine at the edges where its value changes.
     task test_tables_writes();
       bit [31:0] status;
+      bit [31:0] value;
+      bit [31:0] old_taps;
       longint    first_access;
       longint    last_access;
+      longint    restart;
       bit        discerned;
       est_mode = EST_BPS;
       sf_words = words_at_16(16);
@@ -1395,6 +1527,8 @@ package trg_tests_spec_pkg;
           0: begin
             seed_x = trg_rng_u32(setup) | 1;
             seed_y = trg_rng_u32(setup) | 2;
+            keep_tables(1'b1, REG_MODE, mode_word(), 1'b0, "MODE write");
+            keep_tables(1'b1, REG_LFSR_TAPS, taps, 1'b0, "LFSR_TAPS write of the value it holds");
             keep_tables(1'b1, REG_BPS, bps_register(), 1'b0, "BPS write");
             keep_tables(1'b1, REG_SEED_X, seed_x, 1'b0, "SEED_X write");
             keep_tables(1'b1, REG_SEED_Y, seed_y, 1'b0, "SEED_Y write");
@@ -1431,32 +1565,319 @@ package trg_tests_spec_pkg;
         channel_follow();
         stream.hold_sof = 1'b0;
         wait_sof_sent();
-        settle();
+        repeat (2) settle();
         if (model_pending()) fail($sformatf("round %0d: the model did not commit", round));
         expect_pending(1'b0, $sformatf("round %0d", round));
       end
 
-      // a held LFSR_TAPS write restarts the engine at every edge
+      // held LFSR_TAPS writes of one new value, then of data that alternates
       quiet_register_port();
       vif.bus_order_checks = 1'b0;
-      take_bus();
-      bus(1'b1, 1'b0, 1'b1, REG_LFSR_TAPS, taps, 4'hf);
-      first_access = next_edge() + 1;
-      repeat (5) bus(1'b1, 1'b1, 1'b1, REG_LFSR_TAPS, taps, 4'hf);
-      last_access = next_edge();
-      give_bus();
-      if (trigger_edge != last_access)
-        fail($sformatf("held LFSR_TAPS write: last restart at edge %0d, the hold ended at edge %0d", trigger_edge,
-                       last_access));
-      while (next_edge() <= last_access + TABLES_BUSY + 3) begin
-        reg_read(REG_STATUS, status);
-        expect_tables(status, "after a held LFSR_TAPS write");
-        if (history[0].index - 1 >= first_access + TABLES_BUSY && history[0].index - 1 < last_access + TABLES_BUSY)
-          discerned = 1'b1;
+      for (int alternate = 0; alternate < 2; alternate++) begin
+        old_taps = taps;
+        value = taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
+        take_bus();
+        bus(1'b1, 1'b0, 1'b1, REG_LFSR_TAPS, value, 4'hf);
+        first_access = next_edge() + 1;
+        for (int k = 0; k < 6; k++) begin
+          value = alternate && k % 2 ? old_taps : taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
+          bus(1'b1, 1'b1, 1'b1, REG_LFSR_TAPS, value, 4'hf);
+        end
+        last_access = next_edge();
+        give_bus();
+        taps = value;
+        restart = alternate ? last_access : first_access;
+        if (trigger_edge != restart)
+          fail($sformatf("held LFSR_TAPS write from edge %0d to %0d: last restart at edge %0d, expected %0d",
+                         first_access, last_access, trigger_edge, restart));
+        discerned = 1'b0;
+        while (next_edge() <= last_access + TABLES_BUSY + 3) begin
+          reg_read(REG_STATUS, status);
+          expect_tables(status, "after a held LFSR_TAPS write");
+          if (history[0].index - 1 >= first_access + TABLES_BUSY && history[0].index - 1 < last_access + TABLES_BUSY)
+            discerned = 1'b1;
+        end
+        if (!discerned) fail("no STATUS read fell between the ready edges of the first and the last write");
       end
       vif.bus_order_checks = 1'b1;
-      if (!discerned) fail("no STATUS read fell between the ready edges of the first and the last write");
       finish_bps_run();
+    endtask
+
+    // After a quiet start, MODE is written at edge E, COMMIT at E + 2 and a
+    // superframe start is accepted at E + 10. A MODE write leaves the jump
+    // tables ready, so that word commits and it and every later word carry
+    // the set. The request reads as pending up to the edge after the commit.
+    task test_commit_early();
+      string     names[7] = '{"BPS", "SEED_X", "SEED_Y", "LOOP", "LOOP_INIT", "LOCK", "SLIP"};
+      string     name;
+      bit [31:0] status;
+      bit [31:0] old_taps;
+      sampled_t  s;
+      longint    first;
+      int        write_at;
+      int        sof_at;
+      int        ctrl_at;
+      stream.running = 1'b0;
+      apb.idle();
+      reset_both(4);
+      clocks(100);
+      format   = FORMAT_64QAM;
+      est_mode = EST_BPS;
+      spacing  = 64;
+      pol_avg  = 1'b1;
+      offset   = 9;
+      sf_words = words_at_16(16);
+      if (mode_word() != 32'h0000_0956) fail($sformatf("MODE %h for the set of this test", mode_word()));
+      note_mode();
+      trg_channel_set_phase(channel, 0.0, 0.0, 0.3);
+      trg_channel_set_point(channel, 1, 2 * sf_words);
+      channel_follow();
+      foreach (names[r]) begin
+        name = names[r];
+        write_named(name, default_value(name));
+      end
+      clocks(25);
+      reg_read(REG_STATUS, status);
+      if (field("STATUS_TABLES_READY", status) != 1 || field("STATUS_COMMIT_PENDING", status) != 0)
+        fail($sformatf("STATUS %h before the MODE write", status));
+
+      plan_start();
+      plan_idle(11);
+      plan_words(4);
+      place(1, 1'b1, REG_MODE, mode_word());
+      place(3, 1'b1, REG_CTRL, 32'h1);
+      place(5, 1'b0, REG_STATUS);
+      place(7, 1'b0, REG_STATUS);
+      place(9, 1'b0, REG_STATUS);
+      place(12, 1'b0, REG_CTRL);
+      place(14, 1'b0, REG_CTRL);
+      place(16, 1'b0, REG_STATUS);
+      first = next_edge();
+      play();
+      notes.push_back($sformatf("MODE written at edge %0d, superframe start at edge %0d", first + 1, first + 11));
+      s = sampled_at(first + 11);
+      if (!s.sof) fail($sformatf("no superframe start at edge %0d", first + 11));
+      for (int at = 5; at <= 9; at += 2)
+        if (field("STATUS_TABLES_READY", got_at(at)) != 1 || field("STATUS_COMMIT_PENDING", got_at(at)) != 1)
+          fail($sformatf("STATUS %h read at E + %0d after the MODE write at E", got_at(at), at - 1));
+      if (got_at(12) != 1) fail($sformatf("CTRL %h read at the edge after the commit", got_at(12)));
+      if (got_at(14) != 0) fail($sformatf("CTRL %h read two edges after the commit", got_at(14)));
+      if (field("STATUS_COMMIT_PENDING", got_at(16)) != 0 || field("STATUS_TABLES_READY", got_at(16)) != 1)
+        fail($sformatf("STATUS %h after the commit", got_at(16)));
+      reading = 1'b1;
+      stream.hold_sof = 1'b0;
+      run_words(3 * sf_words);
+
+      // LFSR_TAPS written without strobes and with the value it holds keeps
+      // TABLES_READY at 1. A new value at edge T clears it for exactly
+      // TABLES_BUSY edges, so the superframe start at T + TABLES_BUSY - 1
+      // leaves the request pending and the one at T + TABLES_BUSY commits.
+      active_taps = taps;
+      for (int delta = TABLES_BUSY - 1; delta <= TABLES_BUSY; delta++) begin
+        quiet_register_port();
+        hold_at_sof();
+        stream.running = 1'b0;
+        old_taps = taps;
+        taps = taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
+        write_at = 11;
+        sof_at = write_at + delta;
+        ctrl_at = write_at + TABLES_BUSY + 5;
+        plan_start();
+        place(1, 1'b1, REG_CTRL, 32'h1);
+        place(3, 1'b1, REG_LFSR_TAPS, ~old_taps, 4'h0);
+        place(5, 1'b1, REG_LFSR_TAPS, old_taps);
+        place(7, 1'b0, REG_STATUS, 0, 4'h0, 3);
+        place(write_at, 1'b1, REG_LFSR_TAPS, taps);
+        place(write_at + 2, 1'b0, REG_STATUS, 0, 4'h0, TABLES_BUSY + 2);
+        place(ctrl_at, 1'b0, REG_CTRL);
+        plan_idle(sof_at);
+        trg_channel_set_frame(channel, 1, format, spacing, offset, delta < TABLES_BUSY ? active_taps : taps, seed_x,
+                              seed_y, sf_words);
+        plan_words(1);
+        first = next_edge();
+        play();
+        for (int x = 7; x <= 9; x++)
+          if (!bus_ready[x] || field("STATUS_TABLES_READY", bus_data[x]) != 1)
+            fail($sformatf("STATUS %h at edge %0d after LFSR_TAPS writes that keep its value", bus_data[x],
+                           first + x));
+        for (int x = write_at + 2; x <= write_at + TABLES_BUSY + 3; x++)
+          if (!bus_ready[x] || field("STATUS_TABLES_READY", bus_data[x]) != 32'(x - 1 >= write_at + TABLES_BUSY))
+            fail($sformatf("STATUS %h read at T + %0d after a new LFSR_TAPS value at edge T = %0d", bus_data[x],
+                           x - write_at, first + write_at));
+        if (got_at(ctrl_at) != 32'(delta < TABLES_BUSY))
+          fail($sformatf("CTRL %h after a superframe start at T + %0d", got_at(ctrl_at), delta));
+        notes.push_back($sformatf("taps %h written at edge %0d, superframe start at T + %0d", taps, first + write_at,
+                                  delta));
+        if (delta < TABLES_BUSY) begin
+          channel_follow();
+          stream.hold_sof = 1'b0;
+          wait_commit("request left by the superframe start before the tables");
+        end
+        active_taps = taps;
+      end
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // One write whose access phase ends at the only edge E at which presetn
+    // is sampled low, then a read whose setup phase is the cycle after E.
+    // The write completes and acts, and the register file takes the reset
+    // at E + 1, where pready is low, so the written value shows only in
+    // that cycle and the default after it.
+    task presetn_write_round(bit [11:0] addr, bit [31:0] value, bit [31:0] reset_value, string what);
+      plan_start();
+      presetn_at = 2;
+      place(2, 1'b1, addr, value);
+      place(4, 1'b0, addr);
+      place(6, 1'b0, REG_STATUS);
+      play();
+      if (!bus_ready[2] || bus_error[2])
+        fail($sformatf("%s: pready %0d pslverr %0d at the edge of presetn", what, bus_ready[2], bus_error[2]));
+      if (bus_ready[3]) fail($sformatf("%s: pready high at the edge after presetn", what));
+      if (data_at(3) != value) fail($sformatf("%s: %h shows %h in the cycle after the write", what, addr, data_at(3)));
+      if (got_at(4) != reset_value) fail($sformatf("%s: %h reads %h after the reset", what, addr, got_at(4)));
+    endtask
+
+    task test_presetn_write();
+      bit [31:0] value;
+      int        commits;
+      start_bps_run();
+      quiet_register_port();
+      stream.running = 1'b0;
+      clocks(latency + 4);
+
+      presetn_write_round(REG_SEED_X, 32'h1234_5678, DEFAULT_SEED_X, "SEED_X write");
+      value = default_value("MODE") ^ prep("MODE_OFFSET", 13) ^ prep("MODE_FORMAT", 3);
+      presetn_write_round(REG_MODE, value, default_value("MODE"), "MODE write");
+      if (field("STATUS_TABLES_READY", got_at(6)) != 1)
+        fail($sformatf("STATUS %h after presetn over the default taps", got_at(6)));
+      notes.push_back($sformatf("writes at the edge of presetn %0d", next_edge()));
+
+      // presetn at the edge after a commit: the shadow set shows in the
+      // cycle after that edge and the register file takes its reset at the next
+      stream.hold_sof = 1'b0;
+      run_words(sf_words);
+      quiet_register_port();
+      offset = 3;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_CTRL, 32'h1, 4'h1);
+      hold_at_sof();
+      stream.running = 1'b0;
+      commits = trg_model_commits(model);
+      plan_start();
+      plan_idle(1);
+      channel_follow();
+      plan_words(1);
+      presetn_at = 2;
+      place(4, 1'b0, REG_MODE);
+      place(6, 1'b0, REG_CTRL);
+      play();
+      if (data_at(3) != mode_word() || got_at(4) != default_value("MODE"))
+        fail($sformatf("presetn after a commit: MODE shows %h after the edge, reads %h after the reset", data_at(3),
+                       got_at(4)));
+      if (got_at(6) != 0) fail($sformatf("presetn after a commit: CTRL %h", got_at(6)));
+      if (trg_model_commits(model) != commits + 1) fail("the model did not commit before presetn");
+
+      // COMMIT at the edge of presetn and of a superframe start commits the
+      // shadow set after that edge's write
+      stream.hold_sof = 1'b0;
+      run_words(sf_words);
+      quiet_register_port();
+      offset = 5;
+      seed_x = trg_rng_u32(setup) | 1;
+      reg_write(REG_MODE, mode_word());
+      reg_write(REG_SEED_X, seed_x);
+      hold_at_sof();
+      stream.running = 1'b0;
+      commits = trg_model_commits(model);
+      plan_start();
+      plan_idle(2);
+      channel_follow();
+      plan_words(1);
+      presetn_at = 2;
+      place(2, 1'b1, REG_CTRL, 32'h1);
+      place(4, 1'b0, REG_CTRL);
+      place(6, 1'b0, REG_MODE);
+      play();
+      if (!bus_ready[2] || bus_error[2]) fail("COMMIT at the edge of presetn did not complete");
+      if (data_at(3) != 1 || got_at(4) != 0)
+        fail($sformatf("COMMIT at presetn and a superframe start: CTRL shows %h after the edge, %h after the reset",
+                       data_at(3), got_at(4)));
+      if (got_at(6) != default_value("MODE")) fail($sformatf("MODE %h after presetn at a commit", got_at(6)));
+      if (trg_model_commits(model) != commits + 1) fail("the model did not commit at the edge of presetn");
+
+      // COMMIT at the edge of presetn with the superframe start at the reset edge after it commits nothing
+      stream.hold_sof = 1'b0;
+      run_words(sf_words);
+      quiet_register_port();
+      reg_write(REG_MODE, mode_word() ^ prep("MODE_OFFSET", 6));
+      reg_write(REG_SEED_X, trg_rng_u32(setup) | 1);
+      hold_at_sof();
+      stream.running = 1'b0;
+      commits = trg_model_commits(model);
+      plan_start();
+      plan_idle(3);
+      plan_words(1);
+      presetn_at = 2;
+      place(2, 1'b1, REG_CTRL, 32'h1);
+      place(5, 1'b0, REG_CTRL);
+      play();
+      if (data_at(3) != 1 || got_at(5) != 0)
+        fail($sformatf("COMMIT at presetn, superframe start at the reset: CTRL shows %h, then %h", data_at(3),
+                       got_at(5)));
+      if (trg_model_commits(model) != commits) fail("the model committed at the reset edge");
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // With the loop tracking an offset in noise, the increment changes from
+    // word to word. Words are accepted at every second edge and FREQ is read
+    // at every edge, so a word accepted at edge a shows in the reads at a + 2
+    // and a + 3 and the read at a + 1 still shows the word before. rst_n at
+    // the edge after the last word wins over its increment.
+    task test_freq_edge();
+      int words = words_at_16(32);
+      int last;
+      int changes = 0;
+      est_mode = EST_PILOT;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 18.0);
+      trg_channel_set_phase(channel, 100e3, 5e6, 0.2);
+      note_mode(", loop tracking 5 MHz");
+      start_modes();
+      run_words(4 * sf_words + K_FO);
+      quiet_register_port();
+      hold_at_sof();
+      stream.running = 1'b0;
+      plan_start();
+      for (int w = 0; w < words; w++) begin
+        plan_words(1, w == 0);
+        plan_idle(1);
+      end
+      last = 2 * (words - 1);
+      rst_n_at = last + 1;
+      place(1, 1'b0, REG_FREQ, 0, 4'h0, last + 3);
+      play();
+      for (int x = 2; x <= last + 1; x++) begin
+        if (!bus_ready[x]) fail($sformatf("the held FREQ read did not complete at edge offset %0d", x));
+        if (x % 2 && data_at(x) != data_at(x - 1))
+          fail($sformatf("FREQ went from %0d to %0d at edge offset %0d, after no word", signed'(data_at(x - 1)),
+                         signed'(data_at(x)), x - 1));
+        if (x % 2 == 0 && data_at(x) != data_at(x - 1)) changes++;
+      end
+      if (data_at(last + 2) != 0 || data_at(last + 3) != 0)
+        fail($sformatf("FREQ %0d and %0d after rst_n at the edge after the last word", signed'(data_at(last + 2)),
+                       signed'(data_at(last + 3))));
+      notes.push_back($sformatf("FREQ changed %0d times over %0d words", changes, words));
+      if (changes < words / 8) fail($sformatf("FREQ changed only %0d times over %0d words", changes, words));
+      stream.hold_sof = 1'b0;
+      run_words(2 * sf_words);
     endtask
 
     virtual task run_extra(output bit known);
@@ -1484,6 +1905,9 @@ package trg_tests_spec_pkg;
         "spec_reset_sof": test_reset_sof();
         "spec_rst_n_port": test_rst_n_port();
         "spec_tables_writes": test_tables_writes();
+        "spec_commit_early": test_commit_early();
+        "spec_presetn_write": test_presetn_write();
+        "spec_freq_edge": test_freq_edge();
         default: test_freq_limit();
       endcase
     endtask
