@@ -19,3 +19,12 @@ DV_TESTS_SLIP_16 = \
 
 # fine phase steps of exactly pi/4
 DV_TESTS_SLIP_16 += slip_step_edge:slip_step_edge:217:+WORDS=512
+
+# A pilot against the payload around it. The first two cut the look-ahead
+# after a symbol that ends a word at LANES = 16 and 4 only, and the third
+# keeps its symbol count at both, so the three join the main list there.
+DV_TESTS_SLIP_PILOT = \
+	slip_turn_end:slip_turn_end:9:+WORDS=128 \
+	slip_right_payload:slip_right_payload:47:+WORDS=128 \
+	slip_outlived_8db:slip_outlived:250:+WORDS=7500
+DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_PILOT))

@@ -51,6 +51,8 @@ typedef struct {
   int counted;
   int8_t *tx;      /* I, Q per lane, X lanes first */
   uint8_t *pilot;  /* per lane */
+  int received;
+  uint8_t *errors; /* bit errors of each quarter turn per lane, X lanes first */
 } word_rec;
 
 typedef struct {
@@ -320,6 +322,7 @@ void *trg_channel_new(int lanes, int seed) {
     c->ring[i].index = -1;
     c->ring[i].tx = calloc(4 * lanes, 1);
     c->ring[i].pilot = calloc(lanes, 1);
+    c->ring[i].errors = calloc(8 * lanes, 1);
   }
   c->pending_size = 4 * FFT_SIZE + 4 * lanes;
   for (int p = 0; p < 2; p++) c->pending[p] = malloc(sizeof(cplx) * c->pending_size);
@@ -336,6 +339,7 @@ void trg_channel_free(void *channel) {
   for (int i = 0; i < RING_WORDS; i++) {
     free(c->ring[i].tx);
     free(c->ring[i].pilot);
+    free(c->ring[i].errors);
   }
   for (int p = 0; p < 2; p++) {
     cd_filter_free(c->apply[p]);
@@ -457,6 +461,7 @@ static word_rec *frame_word(channel_t *c, int *sof) {
 
   word_rec *w = &c->ring[c->generated % RING_WORDS];
   w->index = c->generated;
+  w->received = 0;
   w->format = normalized_format(c->cfg.format);
   w->point = c->point;
   c->point_words++;
@@ -674,6 +679,7 @@ int trg_channel_receive(void *channel, int index, const uint32_t *data) {
           st->bits += bits;
           st->errors += e;
         }
+        w->errors[4 * (p * lanes + i) + r] = (uint8_t)e;
         c->window_errors[p][r] += e;
         c->segment_errors[p][r] += e;
         int t = rot_i;
@@ -692,7 +698,28 @@ int trg_channel_receive(void *channel, int index, const uint32_t *data) {
       }
     }
   }
+  w->received = 1;
   return 0;
+}
+
+int trg_channel_turn(void *channel, long first, long last, int p) {
+  channel_t *c = channel;
+  double errors[4] = {0, 0, 0, 0};
+  int payload = 0;
+  for (long n = first; n <= last; n++) {
+    long index = n / c->lanes;
+    int lane = (int)(n % c->lanes);
+    word_rec *w = &c->ring[index % RING_WORDS];
+    if (n < 0 || w->index != index || !w->received) return -1;
+    if (w->pilot[lane]) continue;
+    for (int r = 0; r < 4; r++) errors[r] += w->errors[4 * (p * c->lanes + lane) + r];
+    payload++;
+  }
+  if (!payload) return -1;
+  int turn = 0;
+  for (int r = 1; r < 4; r++)
+    if (errors[r] < errors[turn]) turn = r;
+  return turn;
 }
 
 double trg_channel_bits(void *channel, int point) { return ((channel_t *)channel)->stats[point].bits; }

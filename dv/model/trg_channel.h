@@ -64,6 +64,12 @@ double trg_channel_turned(void *channel, int point);
 double trg_channel_outlived(void *channel, int point);
 double trg_channel_longest(void *channel, int point);
 
+/* counter-clockwise quarter turns that best match the received payload
+ * symbols first to last (word * lanes + lane) of one polarization to the
+ * sent ones, by bit errors with ties to 0; -1 when a word of the range is
+ * not received or no longer held, or the range holds no payload symbol */
+int trg_channel_turn(void *channel, long first, long last, int p);
+
 /* pilots received outside the quadrant of their known value */
 double trg_channel_bad_pilots(void *channel, int point);
 

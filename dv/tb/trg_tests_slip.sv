@@ -6,6 +6,7 @@ package trg_tests_slip_pkg;
   import trg_stream_pkg::*;
 
   import "DPI-C" function void trg_channel_set_skew(chandle channel, real radians);
+  import "DPI-C" function int trg_channel_turn(chandle channel, longint first, longint last, int p);
 
   class trg_slip_test extends trg_mode_test;
     int        floor_value = 32;
@@ -19,7 +20,8 @@ package trg_tests_slip_pkg;
 
     static function bit handles(string name);
       return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew",
-                          "slip_idle", "slip_step_edge"};
+                          "slip_idle", "slip_step_edge", "slip_turn_end", "slip_right_payload",
+                          "slip_outlived"};
     endfunction
 
     task commit_floor(int value);
@@ -389,6 +391,112 @@ package trg_tests_slip_pkg;
       check_ber_zero();
     endtask
 
+    // carrier phase of each symbol in pi/64 steps, set as steps before the
+    // first word, with the loop off so that the NCO stays at 0
+    task phase_profile(int units[]);
+      trg_channel_set_phase(channel, 0.0, 0.0, units[0] * PI / 64);
+      for (int n = 1; n < units.size(); n++)
+        if (units[n] != units[n-1]) trg_channel_set_step(channel, n, (units[n] - units[n-1]) * PI / 64);
+    endtask
+
+    // blind 16QAM, 16 phases, sliding window of 16 per polarization, no noise
+    task pilot_case(int case_seed, int pilot_spacing, int pilot_offset, longint cut, int units[]);
+      if (seed != case_seed) fail($sformatf("the stimulus is built on the payload of seed %0d", case_seed));
+      if ((cut + 1) % lanes != 0) fail($sformatf("symbol %0d does not end a word at LANES = %0d", cut, lanes));
+      est_mode    = EST_BLIND;
+      format      = FORMAT_16QAM;
+      spacing     = pilot_spacing;
+      offset      = pilot_offset;
+      loop_enable = 1'b0;
+      set_bps(16, 1'b1, 16, 1'b0);
+      trg_channel_set_noise(channel, 200.0);
+      phase_profile(units);
+      note_mode($sformatf(", idle clock after symbol %0d", cut));
+      start_modes(lock_value, floor_value);
+      wait_sent(word_of(cut));
+      stream.gap_left = 1;
+      run_words(scale - stream.words);
+      drain();
+    endtask
+
+    function void check_right(longint first, longint last, string what);
+      int turn;
+      for (int p = 0; p < 2; p++) begin
+        turn = trg_channel_turn(channel, first, last, p);
+        notes.push_back($sformatf("pol %0d: %s (symbols %0d to %0d) turned by %0d", p, what, first, last, turn));
+        if (turn < 0) fail($sformatf("pol %0d: symbols %0d to %0d were not all received", p, first, last));
+        else if (turn != 0)
+          fail($sformatf("pol %0d: %s (symbols %0d to %0d) turned by %0d quarter turns", p, what, first, last,
+                         turn));
+      end
+    endfunction
+
+    // S = 64, offset 78. The payload takes a step of 5 pi/16 40 symbols
+    // before the pilot at symbol 526, which the unwrap sees as -3 pi/16, and
+    // a step of -5 pi/16 40 symbols after it, which takes the quarter turn
+    // back. Five symbols before the pilot lie pi/4 below the payload and the
+    // clock after symbol 527 is idle. On the payload of seed 9 the window of
+    // the pilot then decides pi/4 above the symbols on either side of it in Y,
+    // and the pilot, pi/8 below the payload, lands in its own quadrant at that
+    // angle. A pilot judged against the reference of the payload before it
+    // must end the turn, so the payload after it must be right.
+    task test_slip_turn_end();
+      longint pilot = 8 * 64 + 14;
+      int units[] = new[pilot + 128];
+      foreach (units[n]) begin
+        units[n] = n < pilot - 40 ? 2 : n < pilot + 40 ? 22 : 2;
+        if ((n - pilot) inside {-8, -5, -4, -3, -1}) units[n] -= 16;
+        if (n == pilot) units[n] -= 8;
+      end
+      pilot_case(9, 64, 78, pilot + 1, units);
+      check_right(pilot + 1, pilot + 63, "payload after the pilot");
+    endtask
+
+    // S = 128, offset 9. The payload steps by -pi/4 100 symbols before the
+    // pilot at symbol 777, which moves the search by exactly pi/4 and leaves
+    // it right. Ten symbols around the pilot lie pi/4 above the payload and
+    // the clock after symbol 783 is idle. On the payload of seed 47 the
+    // window of the pilot then decides pi/4 above the symbols on either side
+    // of it in X, and the pilot, pi/8 below the payload, lands a quarter turn
+    // off at that angle. Judged against the reference of the payload before
+    // it the pilot is right, so no slip may turn the payload on either side.
+    task test_slip_right_payload();
+      longint pilot = 6 * 128 + 9;
+      int units[] = new[pilot + 256];
+      foreach (units[n]) begin
+        units[n] = n < pilot - 100 ? 6 : -10;
+        if ((n - pilot) inside {-8, -7, -5, -4, -3, -2, 1, 3, 4, 6}) units[n] += 16;
+        if (n == pilot) units[n] -= 8;
+      end
+      pilot_case(47, 128, 9, pilot + 6, units);
+      check_right(pilot - 127, pilot - 9, "payload before the pilot");
+      check_right(pilot + 7, pilot + 127, "payload after the pilot");
+    endtask
+
+    // DP-16QAM at 8 dB and 1 MHz, blind, 16 phases, joint sliding window of
+    // 16, S = 32, no gaps. No segment between two pilots may keep the quarter
+    // turn of the segment before it.
+    task test_slip_outlived();
+      est_mode = EST_BLIND;
+      format   = FORMAT_16QAM;
+      spacing  = 32;
+      offset   = 0;
+      set_bps(16, 1'b1, 16, 1'b1);
+      modes_from_plusargs();
+      trg_channel_set_noise(channel, 8.0);
+      trg_channel_set_phase(channel, 1e6, 0.0, 0.0);
+      trg_channel_set_point(channel, 0, 2 * sf_words);
+      note_mode(", 8 dB, 1 MHz");
+      start_modes(lock_value, floor_value);
+      run_words(scale);
+      drain();
+      note_channel(0, "stream");
+      if (trg_channel_bits(channel, 0) == 0) fail("no payload bit was counted");
+      if (trg_channel_outlived(channel, 0) != 0)
+        fail($sformatf("%0.0f of %0.0f turned segments kept their turn past the next pilot",
+                       trg_channel_outlived(channel, 0), trg_channel_turned(channel, 0)));
+    endtask
+
     virtual task run_extra(output bit known);
       known = 1'b1;
       case (name)
@@ -416,12 +524,17 @@ package trg_tests_slip_pkg;
           join_none
           test_slip_idle();
         end
-        "slip_step_edge": begin
+        "slip_step_edge", "slip_turn_end", "slip_right_payload", "slip_outlived": begin
           fork
             watch_ports();
           join_none
           budget = 100 * longint'(scale) + 100000;
-          test_slip_step_edge();
+          case (name)
+            "slip_step_edge": test_slip_step_edge();
+            "slip_turn_end": test_slip_turn_end();
+            "slip_right_payload": test_slip_right_payload();
+            default: test_slip_outlived();
+          endcase
         end
         default: super.run_extra(known);
       endcase
