@@ -201,6 +201,10 @@ int trg_bps_word(struct trg_core *core, int64_t index)
                 for (int p = 0; p < 2; p++)
                     sym->fine[p] = test_index(cfg, argmin(sums[p], cfg->phases));
             }
+            /* a pilot is judged against the reference of the payload before it */
+            if (sym->pilot && !(word->restart && i == 0))
+                for (int p = 0; p < 2; p++)
+                    sym->fine[p] = trg_sym_at(core, index * lanes + i - 1)->fine[p];
             if (sym->pilot)
                 for (int p = 0; p < 2; p++) {
                     double ri, rq, vi, vq;

@@ -103,6 +103,8 @@ struct trg_sym {
     int k_after[2];
     int64_t location[2];
     int accepted[2];
+    int confirmed[2];
+    int rule[2];
     int quad[2];
     double oi[2], oq[2];
 };
@@ -211,6 +213,8 @@ struct trg_core {
     int prev_fine[2];
     int unwrap[2];
     int offset_k[2];
+    int unconfirmed[2];
+    int unconfirmed_from[2];
 
     /* lock machine */
     int lock_state;

@@ -60,6 +60,24 @@ void trg_slip_unwrap(struct trg_core *core, int64_t index)
     }
 }
 
+/* largest unwrapped step of the segment that ends at pilot g, the earliest
+ * on a tie */
+static int64_t largest_step(const struct trg_core *core, int64_t first, int64_t g, int p,
+                            int *size)
+{
+    int64_t location = first;
+
+    *size = -1;
+    for (int64_t n = first; n <= g; n++) {
+        int magnitude = abs(trg_sym_at(core, n)->step[p]);
+        if (magnitude > *size) {
+            *size = magnitude;
+            location = n;
+        }
+    }
+    return location;
+}
+
 static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g, int next_seen)
 {
     const struct trg_cfg *cfg = &word->cfg;
@@ -68,43 +86,54 @@ static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g
     int64_t seg_start = word->seg_first * core->lanes;
 
     for (int p = 0; p < 2; p++) {
-        int confirmed = !next || !next->floor_ok[p] || next->cand[p] == sym->cand[p];
         int before = core->offset_k[p];
 
         sym->k_before[p] = before;
-        sym->accepted[p] = sym->floor_ok[p] && sym->cand[p] != before && confirmed;
+        sym->confirmed[p] = !next || !next->floor_ok[p] || next->cand[p] == sym->cand[p];
+        sym->accepted[p] = sym->floor_ok[p] && sym->cand[p] != before;
         sym->location[p] = g;
+        sym->rule[p] = 0;
+
+        int64_t first = g - cfg->spacing + 1;
+        if (first < seg_start)
+            first = seg_start;
+        int size;
+        int64_t step_at = largest_step(core, first, g, p, &size);
         if (sym->accepted[p]) {
-            int64_t first = g - cfg->spacing + 1;
-            if (first < seg_start)
-                first = seg_start;
-            int64_t location = first;
-            int largest = -1;
-            for (int64_t n = first; n <= g; n++) {
-                int size = abs(trg_sym_at(core, n)->step[p]);
-                if (size > largest) {
-                    largest = size;
-                    location = n;
-                }
+            /* a single wrong pilot is taken back whole, a confirmed slip
+             * goes to its step, and any other ends at the pilot */
+            if (core->unconfirmed[p] && sym->cand[p] == core->unconfirmed_from[p] && size < 8) {
+                sym->rule[p] = 1;
+                sym->location[p] = first;
+            } else if (sym->confirmed[p]) {
+                sym->rule[p] = 2;
+                sym->location[p] = step_at;
+            } else {
+                sym->rule[p] = 3;
             }
-            sym->location[p] = location;
             core->offset_k[p] = sym->cand[p];
 
             uint32_t corrected = 0;
-            for (int64_t n = location; n <= g; n++)
+            for (int64_t n = sym->location[p]; n <= g; n++)
                 if (trg_sees(core, word_of(core, n), word->index) == 1)
                     corrected++;
             word->slip_flags |= 1 << p;
             word->slip_events[p]++;
             word->corrected[p] += corrected;
         }
+        if (sym->floor_ok[p]) {
+            core->unconfirmed[p] = sym->accepted[p] && !sym->confirmed[p];
+            core->unconfirmed_from[p] = before;
+        }
         sym->k_after[p] = core->offset_k[p];
         if (tracing() && !core->exact)
             printf("SLIP pilot %lld pol %d fine %d count %d quadrant %d code %d candidate %d "
-                   "magnitude %.0f floor %d next %d before %d accepted %d location %lld\n",
+                   "magnitude %.0f floor %d next %d before %d confirmed %d accepted %d largest %d "
+                   "rule %d location %lld\n",
                    (long long)g, p, sym->fine[p], sym->u[p], sym->qv[p], sym->code[p], sym->cand[p],
                    sym->mag[p], sym->floor_ok[p], next && next->floor_ok[p] ? next->cand[p] : -1,
-                   before, sym->accepted[p], (long long)sym->location[p]);
+                   before, sym->confirmed[p], sym->accepted[p], size, sym->rule[p],
+                   (long long)sym->location[p]);
     }
 }
 
@@ -121,7 +150,8 @@ int trg_slip_decide(struct trg_core *core)
         int blind = word->framed && cfg->est_mode == 2;
 
         if (blind && word->restart && core->next_decision_lane == 0)
-            core->offset_k[0] = core->offset_k[1] = 0;
+            for (int p = 0; p < 2; p++)
+                core->offset_k[p] = core->unconfirmed[p] = 0;
         for (; blind && core->next_decision_lane < core->lanes; core->next_decision_lane++) {
             int64_t g = index * core->lanes + core->next_decision_lane;
             if (!trg_sym_at(core, g)->pilot)

@@ -378,9 +378,11 @@ static void slot_slips(struct unit *u, const int *pilot_lane, char *slip_at)
 /* fine indices and pilot quadrants of one word for the slip unit. Each
  * polarization follows a phase walk in pi/64 steps; a slip is a jump of the
  * fine angle together with a change of the quarter turn that the pilots
- * report. */
-static void slip_inputs(struct unit *u, const uint32_t *pilot_codes, const int *pilot_lane,
-                        svBitVecVal *idx, svBitVecVal *pquad, svBitVecVal *pmag)
+ * report. A pilot lane carries the fine index of the lane before it, as
+ * trg_bps delivers it, so a jump placed on a pilot shows on the lane after. */
+static void slip_inputs(struct unit *u, int restart, const uint32_t *pilot_codes,
+                        const int *pilot_lane, svBitVecVal *idx, svBitVecVal *pquad,
+                        svBitVecVal *pmag)
 {
     static const int quadrant_of_code[4] = {0, 1, 3, 2};
     int spacing = spacing_of(&u->cfg);
@@ -421,6 +423,8 @@ static void slip_inputs(struct unit *u, const uint32_t *pilot_codes, const int *
             u->theta[p] += jump;
             u->theta[p] -= 32.0 * floor((u->theta[p] + 16.0) / 32.0);
             int fine = fine_grid(&u->cfg, (int)lround(u->theta[p]));
+            if (pilot_lane[i] >= 0 && !(restart && i == 0))
+                fine = u->fine[p];
             u->fine[p] = fine;
             pack(idx, (p * u->lanes + i) * 5, 5, (uint32_t)fine);
 
@@ -560,7 +564,7 @@ void trg_unit_drive(void *handle, int *rst_n, int *valid, int *sof, int *framed,
         if (u->kind == UNIT_BPS)
             bps_symbols(u, codes, pilot_lane, sym);
         else
-            slip_inputs(u, codes, pilot_lane, idx, pquad, pmag);
+            slip_inputs(u, now.restart, codes, pilot_lane, idx, pquad, pmag);
     }
     *sof = now.valid ? now.sof : below(u, 2);
     *framed = now.valid ? u->framed : below(u, 2);
