@@ -346,6 +346,8 @@ module trg_bps
   // window sums and decisions per group
   logic [1:0][LANES-1:0][IDX_W-1:0] fine_idx;
   logic [NGROUP-1:0][1:0][COL_W-1:0] pilot_col;
+  logic [NGROUP-1:0][1:0][COL_W-1:0] col_last;
+  logic [1:0][COL_W-1:0] col_context;
 
   for (genvar g = 0; g < NGROUP; g++) begin : g_window
     localparam int FIRST = BEHIND + g - REACH;
@@ -392,8 +394,11 @@ module trg_bps
         .active    (ctl[ST_LAST].active),
         .blind     (ctl[ST_LAST].blind),
         .pilot     (pilot[ST_LAST][g*GROUP+:GROUP]),
+        .first     ((g == 0) && ctl[ST_LAST].restart),
+        .col_before((g == 0) ? col_context : col_last[(g+NGROUP-1)%NGROUP]),
         .idx       (idx),
-        .pilot_col (pilot_col[g])
+        .pilot_col (pilot_col[g]),
+        .col_last  (col_last[g])
     );
 
     assign fine_idx[0][g*GROUP+:GROUP] = idx[0];
@@ -402,7 +407,13 @@ module trg_bps
 
   assign fine.idx = fine_idx;
 
-  // quadrant of each pilot at its own fine index
+  // column of the last symbol, for a pilot on lane 0 of the next word
+  always_ff @(posedge clk) begin
+    if (!rst_n) col_context <= '0;
+    else if (valid[ST_LAST]) col_context <= col_last[NGROUP-1];
+  end
+
+  // quadrant of each pilot at the fine index of the symbol before it
   always_ff @(posedge clk) begin
     logic [1:0][NSLOT-1:0][1:0] quad;
     quad = '0;

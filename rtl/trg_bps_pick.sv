@@ -12,8 +12,11 @@ module trg_bps_pick
     input  logic                                               active,
     input  logic                                               blind,
     input  logic [GROUP-1:0]                                   pilot,
+    input  logic                                               first,
+    input  logic [      1:0][COL_W-1:0]                        col_before,
     output logic [      1:0][GROUP-1:0][ IDX_W-1:0]            idx,
-    output logic [      1:0][COL_W-1:0]                        pilot_col
+    output logic [      1:0][COL_W-1:0]                        pilot_col,
+    output logic [      1:0][COL_W-1:0]                        col_last
 );
 
   localparam int QUARTERS = 4;
@@ -24,9 +27,11 @@ module trg_bps_pick
     logic [COL_W-1:0] col;
   } cand_t;
 
-  logic  [1:0][GROUP-1:0][  PHASES-1:0][SUM_W-1:0] sum;
-  cand_t [1:0][GROUP-1:0][QUARTERS-1:0]            quarter;
-  logic  [1:0][GROUP-1:0][   COL_W-1:0]            col;
+  logic  [      1:0][GROUP-1:0][  PHASES-1:0][SUM_W-1:0] sum;
+  cand_t [      1:0][GROUP-1:0][QUARTERS-1:0]            quarter;
+  logic  [      1:0][GROUP-1:0][   COL_W-1:0]            choice;
+  logic  [GROUP-1:0]                                     borrow;
+  logic  [      1:0][GROUP-1:0][   COL_W-1:0]            col;
 
   function automatic cand_t lower(cand_t left, cand_t right);
     return (right.sum < left.sum) ? right : left;
@@ -66,17 +71,36 @@ module trg_bps_pick
         cand_t half1;
         half0 = lower(quarter[p][lane][0], quarter[p][lane][1]);
         half1 = lower(quarter[p][lane][2], quarter[p][lane][3]);
-        col[p][lane] = active ? lower_col(half0, half1) : COL_W'(CENTER);
+        choice[p][lane] = active ? lower_col(half0, half1) : COL_W'(CENTER);
       end
     end
   end
 
-  // column of the pilot lane, for its quadrant
+  // A pilot lane takes the column of the lane before it, which is never a pilot, so no chain
+  // forms. Only the first lane of a restart segment keeps its own.
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) borrow[lane] = pilot[lane] && !(lane == 0 && first);
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        if (!borrow[lane]) col[p][lane] = choice[p][lane];
+        else if (lane == 0) col[p][lane] = col_before[p];
+        else col[p][lane] = choice[p][lane-1];
+      end
+      col_last[p] = choice[p][GROUP-1];
+    end
+  end
+
+  // column of the pilot lane, for its quadrant, straight from the argmin to keep the path short
   always_comb begin
     pilot_col = '0;
     for (int p = 0; p < 2; p++) begin
+      if (borrow[0]) pilot_col[p] |= col_before[p];
       for (int lane = 0; lane < GROUP; lane++) begin
-        if (pilot[lane]) pilot_col[p] |= col[p][lane];
+        if ((pilot[lane] && !borrow[lane]) || (lane + 1 < GROUP && borrow[(lane+1)%GROUP]))
+          pilot_col[p] |= choice[p][lane];
       end
     end
   end

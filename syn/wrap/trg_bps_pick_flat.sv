@@ -10,8 +10,8 @@ module trg_bps_pick_flat
     input logic clk,
     // unused, the constraint file names it
     input logic rst_n,
-    input logic [2*GROUP*PHASES*SUM_W+GROUP+3-1:0] in_bits,
-    output logic [2*GROUP*IDX_W+2*COL_W-1:0] out_bits
+    input logic [2*GROUP*PHASES*SUM_W+GROUP+4+2*COL_W-1:0] in_bits,
+    output logic [2*GROUP*IDX_W+4*COL_W-1:0] out_bits
 );
   typedef struct packed {
     logic [1:0][GROUP-1:0][PHASES-1:0][SUM_W-1:0] window_sum;
@@ -19,11 +19,14 @@ module trg_bps_pick_flat
     logic active;
     logic blind;
     logic [GROUP-1:0] pilot;
+    logic first;
+    logic [1:0][COL_W-1:0] col_before;
   } in_t;
 
   typedef struct packed {
     logic [1:0][GROUP-1:0][IDX_W-1:0] idx;
     logic [1:0][COL_W-1:0] pilot_col;
+    logic [1:0][COL_W-1:0] col_last;
   } out_t;
 
   in_t  in_q;
@@ -43,8 +46,11 @@ module trg_bps_pick_flat
       .active    (in_q.active),
       .blind     (in_q.blind),
       .pilot     (in_q.pilot),
+      .first     (in_q.first),
+      .col_before(in_q.col_before),
       .idx       (out_d.idx),
-      .pilot_col (out_d.pilot_col)
+      .pilot_col (out_d.pilot_col),
+      .col_last  (out_d.col_last)
   );
 
   always_ff @(posedge clk) begin
