@@ -147,14 +147,26 @@ The following rules add to or refine the block outline above.
      - Runs in blind mode only. After the pilot stage the coarse phase has no
        quarter-turn ambiguity and BPS spans +/-pi/8, so a slip can only be a
        false one.
+   * - Pilot reference
+     - A pilot lane takes the fine index of the symbol before it, which makes
+       its quadrant comparable with the payload around it. trg_bps_pick takes
+       the column of the lane before, of the previous group for lane 0 of a
+       group, and of a register holding the last lane of the previous valid
+       word for lane 0 of the word. The lane before a pilot is never a pilot,
+       and no chain forms.
    * - Slip acceptance
-     - The unwrapped step locates a slip but is not needed to accept it, so a
-       constellation that starts turned by a quarter turn is corrected at the
-       first confirmed pilot.
-   * - Confirming pilot cut off
-     - Where a gap, a restart or the floor removes the confirming pilot, the
-       pilot decides alone, so no slip outlives the next right pilot (see
-       the limits of the slip rule in the algorithm chapter).
+     - Every pilot that passes the floor and disagrees with the offset in
+       force turns the quadrant. A constellation that starts turned by a
+       quarter turn is therefore corrected at the first such pilot. The
+       unwrapped step and the next pilot only place the slip.
+   * - Slip location
+     - A slip that the next pilot confirms is placed at the largest step of
+       its segment. One that it does not confirm turns its own pilot only,
+       because only the next pilot can tell a wrong pilot from a second slip,
+       and a right pilot thus ends a turn. When the next pilot returns to the
+       offset before such a slip and its segment has no step of pi/8 or more,
+       the whole segment is taken back, and a single wrong pilot turns no
+       payload symbol.
    * - Lock flag
      - The flag of word n is the state after word n - K_FLAG, because the
        window sums of a word end several clocks after its output stage.

@@ -347,6 +347,7 @@ module trg_slip
   logic [1:0][ LANES-1:0]             after;
   logic [1:0][NGROUP-1:0][LANE_W-1:0] group_lane;
   logic [1:0][NGROUP-1:0][LANE_W-1:0] group_index;
+  logic [1:0][NGROUP-1:0]             group_steep;
   logic [1:0][NGROUP-1:0][STEP_W-1:0] group_last_value;
   logic [1:0][NGROUP-1:0][LANE_W-1:0] group_last_index;
 
@@ -371,6 +372,7 @@ module trg_slip
           .after           (after[pol][group*GROUP+:GROUP]),
           .pilot_lane      (group_lane[pol][group]),
           .pilot_index     (group_index[pol][group]),
+          .pilot_steep     (group_steep[pol][group]),
           .last_value      (group_last_value[pol][group]),
           .last_index      (group_last_index[pol][group])
       );
@@ -379,6 +381,7 @@ module trg_slip
 
   logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_lane;
   logic [1:0][  NSLOT-1:0][LANE_W-1:0] slot_index;
+  logic [1:0][  NSLOT-1:0]             slot_steep;
   logic [1:0][COUNT_W-1:0]             open_count;
   logic [1:0]                          early;
   logic [1:0][ STEP_W-1:0]             trail;
@@ -398,10 +401,12 @@ module trg_slip
         .pick       (scan_word.pick),
         .group_lane (group_lane[pol]),
         .group_index(group_index[pol]),
+        .group_steep(group_steep[pol]),
         .last_value (group_last_value[pol][NGROUP-1]),
         .last_index (group_last_index[pol][NGROUP-1]),
         .slot_lane  (slot_lane[pol]),
         .slot_index (slot_index[pol]),
+        .slot_steep (slot_steep[pol]),
         .open_count (open_count[pol]),
         .early      (early[pol]),
         .trail      (trail[pol])
@@ -426,6 +431,37 @@ module trg_slip
     end
   end
 
+  // symbols of each segment that see its pilot, the same for both polarizations
+  logic [  NSLOT-1:0][COUNT_W-1:0] span_next;
+  logic [  NSLOT-1:0][COUNT_W-1:0] span;
+  logic [COUNT_W-1:0]              span_context;
+  logic [COUNT_W-1:0]              span_open;
+  logic [COUNT_W-1:0]              span_end;
+
+  assign span_open = view_pipe[0].restart ? '0 : span_context;
+
+  always_comb begin
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      if (slot == 0) begin
+        span_next[slot] = COUNT_W'(SUM_W'(slot_lane[0][0]) + SUM_W'(1) + SUM_W'(span_open));
+      end else begin
+        span_next[slot] = COUNT_W'(slot_lane[0][slot] - slot_lane[0][slot-1]);
+      end
+    end
+    span_end = COUNT_W'(SUM_W'(span_open) + SUM_W'(LANES));
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      if (view_pipe[0].npilot == NPILOT_W'(slot + 1)) begin
+        span_end = COUNT_W'(SUM_W'(LANES - 1) - SUM_W'(slot_lane[0][slot]));
+      end
+    end
+    if (view_pipe[0].cut) span_end = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) span_context <= '0;
+    else if (valid_scan) span_context <= span_end;
+  end
+
   trg_delay #(
       .W    (2 * NSLOT * COUNT_W),
       .DEPTH(LOOK)
@@ -435,12 +471,22 @@ module trg_slip
       .dout(count)
   );
 
+  trg_delay #(
+      .W    (NSLOT * COUNT_W),
+      .DEPTH(LOOK)
+  ) u_span_hold (
+      .clk (clk),
+      .din (span_next),
+      .dout(span)
+  );
+
   // per-lane results and the open segment wait for the look-ahead words
   hold_t                        hold_in;
   hold_t                        hold;
   logic  [1:0][ LANES-1:0][2:0] lane_in;
   logic  [1:0][ LANES-1:0][2:0] lane_hold;
   logic  [1:0][STEP_W-1:0]      trail_hold;
+  logic  [1:0][ NSLOT-1:0]      steep_hold;
 
   assign hold_in = '{
           blind: view_pipe[0].blind,
@@ -485,6 +531,15 @@ module trg_slip
       .dout(trail_hold)
   );
 
+  trg_delay #(
+      .W    (2 * NSLOT),
+      .DEPTH(LOOK)
+  ) u_steep_hold (
+      .clk (clk),
+      .din (slot_steep),
+      .dout(steep_hold)
+  );
+
   // pilot decisions over the word and the look-ahead words
   view_t [  LOOK:0]                                window;
   logic                                            valid_decide;
@@ -496,6 +551,8 @@ module trg_slip
   logic  [     1:0][     NSLOT:0][       1:0]      offset_before;
   logic  [     1:0][     NSLOT:0][       1:0]      offset_after;
   logic  [     1:0][   NSLOT-1:0]                  accept;
+  logic  [     1:0][   NSLOT-1:0]                  whole;
+  logic  [     1:0][   NSLOT-1:0]                  point;
 
   for (genvar ahead = 0; ahead <= LOOK; ahead++) begin : g_window
     assign window[ahead] = view_pipe[LOOK-ahead];
@@ -537,9 +594,12 @@ module trg_slip
         .pass         (window_pass[pol]),
         .lead         (window_lead[pol]),
         .trail        (trail_hold[pol]),
+        .steep        (steep_hold[pol]),
         .offset_before(offset_before[pol]),
         .offset_after (offset_after[pol]),
-        .accept       (accept[pol])
+        .accept       (accept[pol]),
+        .whole        (whole[pol]),
+        .point        (point[pol])
     );
   end
 
@@ -548,6 +608,8 @@ module trg_slip
   logic [1:0][NGROUP-1:0][1:0] after_here;
   logic [1:0][NGROUP-1:0][1:0] before_next;
   logic [1:0][NGROUP-1:0][1:0] after_next;
+  logic [1:0][NGROUP-1:0]      point_here;
+  logic [1:0][NGROUP-1:0]      point_next;
   logic [1:0][ LANES-1:0][1:0] lane_turn;
   logic [1:0][ LANES-1:0]      lane_after;
 
@@ -562,14 +624,18 @@ module trg_slip
         after_here[pol][group]  = '0;
         before_next[pol][group] = '0;
         after_next[pol][group]  = '0;
+        point_here[pol][group]  = 1'b0;
+        point_next[pol][group]  = 1'b0;
         for (int entry = 0; entry <= NSLOT; entry++) begin
           if (hold.rank[group] == NPILOT_W'(entry)) begin
             before_here[pol][group] |= offset_before[pol][entry];
             after_here[pol][group] |= offset_after[pol][entry];
+            if (entry < NSLOT) point_here[pol][group] |= point[pol][entry%NSLOT];
           end
           if (hold.rank[group] + NPILOT_W'(1) == NPILOT_W'(entry)) begin
             before_next[pol][group] |= offset_before[pol][entry];
             after_next[pol][group] |= offset_after[pol][entry];
+            if (entry < NSLOT) point_next[pol][group] |= point[pol][entry%NSLOT];
           end
         end
       end
@@ -594,6 +660,8 @@ module trg_slip
           .after_here (after_here[pol][group]),
           .before_next(before_next[pol][group]),
           .after_next (after_next[pol][group]),
+          .point_here (point_here[pol][group]),
+          .point_next (point_next[pol][group]),
           .quad       (quad.quad[pol][group*GROUP+:GROUP])
       );
     end
@@ -618,7 +686,11 @@ module trg_slip
       slip_count_next[pol] = '0;
       for (int slot = 0; slot < NSLOT; slot++) begin
         slip_count_next[pol] += NCOUNT_W'(accept[pol][slot]);
-        if (accept[pol][slot]) corr_level[pol][0][slot] = CORR_W'(count[pol][slot]);
+        if (accept[pol][slot]) begin
+          if (whole[pol][slot]) corr_level[pol][0][slot] = CORR_W'(span[slot]);
+          else if (point[pol][slot]) corr_level[pol][0][slot] = CORR_W'(1);
+          else corr_level[pol][0][slot] = CORR_W'(count[pol][slot]);
+        end
       end
       for (int level = 0; level < SLOT_LEVELS; level++) begin
         for (int slot = 0; slot < (NSLOT >> (level + 1)); slot++) begin

@@ -18,10 +18,12 @@ module trg_slip_open
     input  logic [   NSLOT-1:0][NGROUP-1:0] pick,
     input  logic [  NGROUP-1:0][LANE_W-1:0] group_lane,
     input  logic [  NGROUP-1:0][LANE_W-1:0] group_index,
+    input  logic [  NGROUP-1:0]             group_steep,
     input  logic [  STEP_W-1:0]             last_value,
     input  logic [  LANE_W-1:0]             last_index,
     output logic [   NSLOT-1:0][LANE_W-1:0] slot_lane,
     output logic [   NSLOT-1:0][LANE_W-1:0] slot_index,
+    output logic [   NSLOT-1:0]             slot_steep,
     output logic [ COUNT_W-1:0]             open_count,
     output logic                            early,
     output logic [  STEP_W-1:0]             trail
@@ -37,15 +39,17 @@ module trg_slip_open
   assign open_peak  = restart ? '0 : peak_context;
   assign open_count = restart ? '0 : count_context;
 
-  // pilot slots
+  // pilot slots, the first segment reaching back into the words before
   always_comb begin
     for (int slot = 0; slot < NSLOT; slot++) begin
       slot_lane[slot]  = '0;
       slot_index[slot] = '0;
+      slot_steep[slot] = (slot == 0) && (open_peak >= STEP_W'(STEP_STEEP));
       for (int group = 0; group < NGROUP; group++) begin
         if (pick[slot][group]) begin
           slot_lane[slot] |= group_lane[group];
           slot_index[slot] |= group_index[group];
+          slot_steep[slot] |= group_steep[group];
         end
       end
     end

@@ -7,6 +7,9 @@ package trg_slip_pkg;
   // symbols corrected by one slip
   localparam int COUNT_W = 8;
 
+  // a segment with a step of pi/8 or more is never taken back whole
+  localparam int STEP_STEEP = 8;
+
   // a segment runs from the lane after a pilot up to and including the next pilot
   typedef struct packed {
     logic              head;

@@ -14,6 +14,8 @@ module trg_slip_quad #(
     input  logic [      1:0]      after_here,
     input  logic [      1:0]      before_next,
     input  logic [      1:0]      after_next,
+    input  logic                  point_here,
+    input  logic                  point_next,
     output logic [GROUP-1:0][1:0] quad
 );
   logic [GROUP-1:0]      past;
@@ -21,11 +23,14 @@ module trg_slip_quad #(
   logic [GROUP-1:0][1:0] offset;
   logic [GROUP-1:0][1:0] quad_next;
 
-  // lanes past the group's pilot belong to the next pilot
+  // Lanes past the group's pilot belong to the next pilot. A slip located at its pilot turns
+  // that lane alone.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
-      late[lane] = after[lane] | (first & ~past[lane] & early);
+      if (past[lane]) late[lane] = after[lane] & ~point_next;
+      else if (point_here) late[lane] = has_pilot & (POS_W'(lane) == pilot_pos);
+      else late[lane] = after[lane] | (first & early);
       if (past[lane]) offset[lane] = late[lane] ? after_next : before_next;
       else offset[lane] = late[lane] ? after_here : before_here;
       quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;

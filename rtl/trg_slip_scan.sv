@@ -19,6 +19,7 @@ module trg_slip_scan
     output logic  [ GROUP-1:0]             after,
     output logic  [LANE_W-1:0]             pilot_lane,
     output logic  [LANE_W-1:0]             pilot_index,
+    output logic                           pilot_steep,
     output logic  [STEP_W-1:0]             last_value,
     output logic  [LANE_W-1:0]             last_index
 );
@@ -68,6 +69,10 @@ module trg_slip_scan
       else pilot_index = peak_carry_index;
     end
   end
+
+  // a step of pi/8 or more up to the group's pilot
+  assign pilot_steep = (pilot_peak.value >= STEP_W'(STEP_STEEP)) |
+      (~pilot_peak.head & (peak_carry_value >= STEP_W'(STEP_STEEP)));
 
   assign last = peak_join(
       carry, '{head: peak_head[GROUP-1], value: peak_value[GROUP-1], index: last_peak_index}
