@@ -79,8 +79,6 @@ static int tables_ready(const struct trg_core *core, int64_t edge)
 
 void trg_regs_reset(struct trg_core *core)
 {
-    uint32_t taps = core->shadow.taps;
-
     trg_regs_default(&core->shadow);
     core->commit_pending = 0;
     core->commit_taken = 0;
@@ -88,8 +86,7 @@ void trg_regs_reset(struct trg_core *core)
     memset(core->snapshot, 0, sizeof(core->snapshot));
     core->pilot_power_reg = 0;
     core->error_power_reg = 0;
-    if (core->shadow.taps != taps)
-        core->tables_trigger = core->edge;
+    core->tables_trigger = core->edge;
 }
 
 void trg_apply_events(struct trg_core *core, uint32_t *delta)
