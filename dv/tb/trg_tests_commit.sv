@@ -97,6 +97,7 @@ package trg_tests_commit_pkg;
       if (!presetn_before) begin
         request = 1'b0;
         shadow_taps = DEFAULT_TAPS;
+        tables_edge = edge_count;
       end
       presetn_before = vif.presetn === 1'b1;
       if (shadow_taps != taps_before || vif.rst_n !== 1'b1) tables_edge = edge_count;

@@ -547,9 +547,9 @@ package trg_tests_modes_pkg;
 
     // lone pilots turned by a quarter turn in the channel, at low SNR
     // without phase noise. Outside blind mode nothing is declared. In blind
-    // mode a turned pilot may only add a slip where a neighbour is received
-    // in error too, so the words of turned pilots may carry the flags of
-    // other words plus those of such pairs, and far fewer than one each.
+    // mode a lone wrong pilot is accepted and taken back, so it turns no
+    // payload: a segment may be turned only where a neighbouring pilot is
+    // received in error too, and none at all without noise pairs (STRICT).
     task test_false_slips();
       real snr = 7.0;
       bit strict;
@@ -557,9 +557,7 @@ package trg_tests_modes_pkg;
       longint word;
       longint pilot;
       int per_word;
-      longint flagged;
-      longint others;
-      real rate;
+      real turned;
       real pair;
       real expected;
       real allowed;
@@ -589,23 +587,20 @@ package trg_tests_modes_pkg;
       notes.push_back($sformatf("%0d lone pilots turned, counters: slips %0d %0d, corrected %0d %0d",
                                 turned_words.size(), counters[0], counters[1], counters[2], counters[3]));
       if (turned_words.size() < 10) fail("too few turned pilots");
-      if (est_mode != EST_BLIND || strict) begin
+      if (est_mode != EST_BLIND) begin
         if (slip_words[0].size() + slip_words[1].size() != 0)
           fail($sformatf("%0d and %0d slip flags", slip_words[0].size(), slip_words[1].size()));
       end else begin
-        for (int p = 0; p < 2; p++) begin
-          flagged = 0;
-          foreach (turned_words[k]) flagged += slips_between(p, turned_words[k], turned_words[k]);
-          others = slip_words[p].size() - flagged;
-          rate = real'(others) / real'(out_words - turned_words.size());
-          pair = (trg_channel_bad_pilots(channel, 0) - 2.0 * turned_words.size()) /
-                 (2.0 * (out_words - settle) * lanes / spacing);
-          expected = (rate + pair) * turned_words.size();
-          allowed = expected + 3.0 * $sqrt(expected) + 1.0;
-          notes.push_back($sformatf("pol %0d: %0d of %0d words with a turned pilot flagged, %0.2f expected by chance",
-                                    p, flagged, turned_words.size(), expected));
-          if (flagged > allowed) fail($sformatf("pol %0d: turned pilots declared %0d slips", p, flagged));
-        end
+        turned = trg_channel_turned(channel, 0);
+        pair = (trg_channel_bad_pilots(channel, 0) - 2.0 * turned_words.size()) /
+               (2.0 * (out_words - settle) * lanes / spacing);
+        expected = strict ? 0.0 : 2.0 * pair * turned_words.size();
+        allowed = strict ? 0.0 : expected + 3.0 * $sqrt(expected) + 1.0;
+        notes.push_back($sformatf("%0.0f turned segments, %0.2f expected from pilot pairs, slip flags %0d %0d",
+                                  turned, expected, slip_words[0].size(), slip_words[1].size()));
+        if (turned > allowed)
+          fail($sformatf("%0.0f payload segments turned around %0d lone turned pilots", turned,
+                         turned_words.size()));
       end
     endtask
 

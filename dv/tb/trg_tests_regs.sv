@@ -761,6 +761,8 @@ package trg_tests_regs_pkg;
         stream.hold_sof = 1'b0;
         wait_sof_sent();
         stream.hold_sof = 1'b1;
+        // the request clears one edge after the word, so read after that edge
+        settle();
         expect_pending(!kind, kind ? "MODE write with a commit pending" : "LFSR_TAPS write with a commit pending");
         if (!kind) begin
           taps = next_taps;

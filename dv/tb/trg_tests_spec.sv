@@ -114,11 +114,12 @@ package trg_tests_spec_pkg;
     // by a write or by the register file reset an edge after presetn.
     function bit restarts(sampled_t s);
       bit [31:0] previous = shadow_taps;
+      bit        file_reset = !presetn_before;
       if (s.write && s.addr == REG_LFSR_TAPS)
         for (int b = 0; b < 4; b++) if (s.strb[b]) shadow_taps[b*8+:8] = s.wdata[b*8+:8];
-      if (!presetn_before) shadow_taps = DEFAULT_TAPS;
+      if (file_reset) shadow_taps = DEFAULT_TAPS;
       presetn_before = s.presetn;
-      return !s.rst_n || shadow_taps != previous;
+      return !s.rst_n || file_reset || shadow_taps != previous;
     endfunction
 
     // after settle(), the edge that samples what is driven now
@@ -302,15 +303,16 @@ package trg_tests_spec_pkg;
 
     // A superframe start at edge e + delta after a restart of the jump engine
     // at edge e commits from delta = TABLES_BUSY on, and STATUS is held
-    // across the edges where TABLES_READY rises. A MODE write, LFSR_TAPS
-    // written without strobes or with the value it holds, and presetn over
-    // the default taps restart nothing, so a superframe start at e (the edge
-    // of the last write) or at e + 1 commits.
+    // across the edges where TABLES_READY rises. presetn restarts the engine
+    // also over the default taps. A MODE write, and LFSR_TAPS written without
+    // strobes or with the value it holds, restart nothing, so a superframe
+    // start at e (the edge of the last write) or at e + 1 commits.
     task boundary_round(int kind, int delta);
       string     kinds[7] = '{"LFSR_TAPS write of a new value", "rst_n", "presetn over other taps", "MODE write",
                               "LFSR_TAPS write without strobes", "LFSR_TAPS write of the value it holds",
                               "presetn over the default taps"};
-      bit        restart = kind < 3;
+      bit        restart = kind < 3 || kind == 6;
+      // the register file reset restarts the engine over any taps
       bit        expect_commit = !restart || delta >= TABLES_BUSY;
       string     what = $sformatf("%s, superframe start at e + %0d", kinds[kind], delta);
       longint    first;
@@ -363,7 +365,7 @@ package trg_tests_spec_pkg;
           seed_x = trg_rng_u32(setup) | 1;
           place(3, 1'b1, REG_SEED_X, seed_x);
           place(5, 1'b1, REG_CTRL, 32'h1);
-          e = 5;
+          e = 2;
           last_write = 5;
         end
         3: begin
@@ -445,7 +447,7 @@ package trg_tests_spec_pkg;
     task test_tables_edge();
       int rounds[14][2] = '{'{0, TABLES_BUSY - 1}, '{2, TABLES_BUSY - 1}, '{0, TABLES_BUSY}, '{2, TABLES_BUSY},
                             '{1, TABLES_BUSY - 1}, '{1, TABLES_BUSY}, '{3, 0}, '{3, 1}, '{4, 0}, '{4, 1}, '{5, 0},
-                            '{5, 1}, '{6, 0}, '{6, 1}};
+                            '{5, 1}, '{6, TABLES_BUSY - 1}, '{6, TABLES_BUSY}};
       start_bps_run();
       active_offset = offset;
       foreach (rounds[r]) boundary_round(rounds[r][0], rounds[r][1]);
@@ -1752,8 +1754,8 @@ package trg_tests_spec_pkg;
       presetn_write_round(REG_SEED_X, 32'h1234_5678, DEFAULT_SEED_X, "SEED_X write");
       value = default_value("MODE") ^ prep("MODE_OFFSET", 13) ^ prep("MODE_FORMAT", 3);
       presetn_write_round(REG_MODE, value, default_value("MODE"), "MODE write");
-      if (field("STATUS_TABLES_READY", got_at(6)) != 1)
-        fail($sformatf("STATUS %h after presetn over the default taps", got_at(6)));
+      if (field("STATUS_TABLES_READY", got_at(6)) != 0)
+        fail($sformatf("STATUS %h within four edges of the register file reset", got_at(6)));
       notes.push_back($sformatf("writes at the edge of presetn %0d", next_edge()));
 
       // presetn at the edge after a commit: the shadow set shows in the
