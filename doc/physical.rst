@@ -1031,15 +1031,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_fo_track SYN_CORES=8``
    * - trg_ingress
      - 16
-     - 30,091
-     - 128.9
-     - 18.8
-     - 40.4
+     - 36,933
+     - 19.7
+     - 20.2
+     - 40.2
      - 0
-     - 1:47:38
-     - 12,245 MB
+     - 1:35:09
+     - 16,279 MB
      - output register
-     - ``make pnr UNIT=trg_ingress SYN_CORES=6``
+     - ``make pnr UNIT=trg_ingress SYN_CORES=8``
    * - trg_slip
      - 16
      - 21,067
@@ -1087,7 +1087,9 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit ran
-with the constraint file and on the RTL of this revision.
+with the constraint file of this revision. trg_ingress ran on the RTL of this
+revision, and trg_csr, trg_fo_track and trg_slip on the RTL before its
+commit, reset and slip changes, so their rows do not sign off this revision.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
 of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
@@ -1095,11 +1097,10 @@ at BC.
 trg_fo_track, on the same machine, routed every one of its 16,464 signal nets
 with no DRC violation and met setup by +1,159.8 ps at BC.
 
-trg_ingress routed every one of its 28,802 signal nets with no DRC
-violation, and met setup by +940.4 ps at BC. Its placement gave 28,992
-cells (5,776 um2), and after clock tree synthesis the hold repair found no
-violation and inserted no buffer. The run took 1 h 47 min on six cores of a
-machine shared with other builds. trg_slip, on eight cores of an otherwise
+trg_ingress routed every one of its 35,624 nets with no DRC violation, and
+met setup by +868.2 ps at BC. Its placement gave 35,805 cells (6,927 um2)
+and clock tree synthesis 36,933 (7,280 um2). The run took 1 h 35 min on eight
+cores of a machine shared with simulations. trg_slip, on eight cores of an otherwise
 idle machine, routed every one of its 20,007 signal nets with no DRC
 violation and met setup by +978.7 ps at BC. After clock tree synthesis its
 hold repair found no violation.

@@ -116,11 +116,11 @@ square QAM.
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
-| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +349.0 ps (WC), hold +27.4 ps (BC) and +57.6 ps (WC), 9,000 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_csr SYN_CORES=8` |
+| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | not run on this RTL (known issues) | `make pnr UNIT=trg_csr SYN_CORES=8` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
-| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +553.5 ps (WC), hold +25.1 ps (BC) and +55.5 ps (WC), 17,356 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
-| Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +128.9 ps (WC), hold +18.8 ps (BC) and +40.4 ps (WC), 30,091 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_ingress SYN_CORES=6` |
-| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +82.5 ps (WC), hold +21.1 ps (BC) and +43.3 ps (WC), 21,067 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
+| Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | not run on this RTL (known issues) | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
+| Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +19.7 ps (WC), hold +20.2 ps (BC) and +40.2 ps (WC), 36,933 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 1 h 35 min at 16.3 GB peak on 8 cores | `make pnr UNIT=trg_ingress SYN_CORES=8` |
+| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | not run on this RTL (known issues) | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
@@ -154,10 +154,28 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- In `slip16_noise_block_130` (LANES = 16) a slip outlives the next pilot,
-  because two adjacent wrong pilots confirm a false slip and the next right
-  pilot is refused when its block ends with a fine-index jump of exactly
-  pi/4.
+- `slip_outlived_8db` (LANES = 16 and 4) fails, because at 8 dB and
+  1 MHz noise still carries about one turned segment in ten past a pilot
+  (34 of 340 at LANES = 16, 29 of 329 at LANES = 4), as the Limits of slip
+  correction in the algorithm chapter state.
+- The blind `false_slips` runs (`false_slips_qpsk7_blind`,
+  `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
+  `false_slips16_` forms) fail, because a lone wrong pilot turns the payload
+  up to the largest step of the next segment when that step is pi/8 or more.
+- `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
+  -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
+  the noisy increment and the reads now sample one edge later.
+- The layouts of trg_csr, trg_fo_track and trg_slip, `make synth` of
+  trg_ingress, trg_csr, trg_fo_track, trg_slip and the trg_bps argmin module
+  at LANES = 256, and `make gate` have not run on this RTL, because the
+  commit, reset and slip changes of this revision came after their last runs;
+  their figures in the physical design chapter are of the RTL before.
+- The blind-mode figures at LANES = 256 (RSNR cost, quantization loss, AWGN
+  penalties and the slip table) were measured before the current slip rule,
+  because the LANES = 256 model has not been rebuilt since.
+- Committing LOOP_INIT with LOOP.ENABLE 0 may not reach FREQ or the NCO
+  (seen once at LANES = 16 with an uncommitted test variant), because it was
+  found late and has not been investigated.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
   path rounds the small slope error of a full word down and the integrator
