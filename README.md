@@ -162,6 +162,9 @@ run of the `make test` lists named below is in that list.
   `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
   `false_slips16_` forms) fail, because a lone wrong pilot turns the payload
   up to the largest step of the next segment when that step is pi/8 or more.
+- `bps_commit_stream` fails with its own schedule falling behind the
+  stream (word 448 due on the bus, word 449 there), because its plan was
+  adapted to the current commit rule and not yet to its waits.
 - `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
   -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
   the noisy increment and the reads now sample one edge later.
