@@ -225,3 +225,49 @@ Later architecture changes
      - The model comparison of ``out_lock`` in every test, with lock gained,
        lost and regained in ``regs_lock_zero``.
      - Pass at LANES = 16.
+   * - 4
+     - After power-up, rst_n and then presetn: whether TABLES_READY dropped
+       after presetn depended on whether the unknown taps of the first run
+       equalled the defaults.
+     - major
+     - The register file reset restarts the jump engine like rst_n.
+     - ``spec_presetn_write`` and ``spec_tables_edge`` (presetn over the
+       default taps), and the TABLES_READY checker in every test.
+     - Pass at LANES = 16 and 4.
+   * - 5
+     - A wrong pilot followed by one that fails the floor is confirmed, so
+       its turn runs to the largest step of the segment after them.
+     - major
+     - None. A pilot below the floor gives no decision, and this limit is
+       stated in the Limits of slip correction.
+     - ``slip_outlived_8db`` counts every such turn with the others.
+     - Listed known failure at LANES = 16 and 4.
+   * - 6
+     - A word accepted at t and rst_n at t + 1 had two outcomes for FREQ.
+     - minor
+     - rst_n wins, stated in Requests that meet.
+     - ``spec_freq_edge``.
+     - Pass at LANES = 16 and 4.
+   * - 7
+     - The first pilot of a restart segment that disagrees with K = 0 is
+       located at the largest step, so the symbols before it leave turned
+       and a slip is counted.
+     - minor
+     - None. The transient is at most S - 1 symbols after a restart.
+     - ``slip16_start_quarter`` and the other ``slip16_start_*`` runs.
+     - Pass at LANES = 16.
+   * - 8
+     - Rules 1 and 3 of slip location place a slip elsewhere than the
+       largest step between pilots.
+     - minor
+     - A confirmed slip is still placed at the largest step. An unconfirmed
+       pilot changes the offset from itself on, and a segment taken back by
+       rule 1 is taken back whole, so a right pilot ends a turn.
+     - ``slip_turn_end`` and ``slip_right_payload``.
+     - Pass at LANES = 16 and 4.
+   * - 9
+     - A wrong pilot taken back by rule 1 counts two slips.
+     - minor
+     - None, stated under Events of slip correction.
+     - ``false_slips_*`` (slip flags in the notes).
+     - The blind runs are listed known failures for turned payload.
