@@ -53,21 +53,24 @@ module trg_commit_formal
     sof_word       <= rst_n && in_valid && in_sof;
   end
 
-  // jump table timer, edges since the last change of the shadow taps or datapath reset
+  // jump table timer, edges since the last change of the shadow taps, register file reset or
+  // datapath reset
   logic [       31:0] taps_before;
   logic               reset_before;
+  logic               file_reset_before;
   logic               table_event;
   logic [SINCE_W-1:0] since_count;
   logic [SINCE_W-1:0] since;
   logic               tables_ready;
 
-  assign table_event = reset_before || dut.u_csr.shadow_taps != taps_before;
+  assign table_event = reset_before || file_reset_before || dut.u_csr.shadow_taps != taps_before;
   assign since = table_event ? '0 : since_count;
   assign tables_ready = since >= SINCE_W'(TABLE_CLOCKS);
 
   always_ff @(posedge clk) begin
     taps_before  <= dut.u_csr.shadow_taps;
     reset_before <= !rst_n;
+    file_reset_before <= !presetn_before;
     if (since != '1) since_count <= since + 1'b1;
     else since_count <= since;
   end
