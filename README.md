@@ -124,8 +124,8 @@ square QAM.
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (446 of 456), 95.3 % of branches (508 of 533) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 43 rows: 41 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 12 min 59 s on an idle 8-core machine (5,436 CPU seconds, 2.1 GB peak), of which `make test` and `make test-unit` 333 s, `make test DV_LANES=4` 68 s and `make mutants` 376 s. 51 min 28 s on 2 cores pinned with `taskset` on a machine loaded with a layout run | `.ci/run`, `CI_JOBS=2 taskset -c 6,7 .ci/run` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 39 rows: 37 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 15 min 56 s on 8 cores (5.9 GB peak), of which `make test` and `make test-unit` 443 s, `make test DV_LANES=4` 82 s, `make mutants` 421 s and `make lint` 653 s beside them. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 709,742-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
@@ -165,6 +165,10 @@ run of the `make test` lists named below is in that list.
 - `bps_commit_stream` fails with its own schedule falling behind the
   stream (word 448 due on the bus, word 449 there), because its plan was
   adapted to the current commit rule and not yet to its waits.
+- `spec_presetn_write` (LANES = 16 and 4) fails its last round, a COMMIT
+  at the first edge of presetn with the superframe start at the reset edge
+  (CTRL reads 0 where 1 is expected after the write), because it was found
+  last and it is not yet known whether the test or trg_csr is wrong.
 - `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
   -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
   the noisy increment and the reads now sample one edge later.
