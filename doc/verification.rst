@@ -57,12 +57,12 @@ Running
        ``dv/known_failures.txt`` names a run that fails today and the
        failure line it prints, as a regular expression for the whole line.
        Such a run is reported as known and does not fail the regression,
-       but a listed run that prints any other failure line fails it. An entry ``label@N``
-       holds for the run at LANES = N only, and a bare label for the run at
-       every lane count. A listed run that passes is reported on a
-       ``known failure passes`` line and does not fail the regression. A
-       time-out, a crash or a log without a verdict fails a test even when
-       it is listed.
+       but a listed run that prints any other failure line fails it. An
+       entry ``label@N`` holds for the run at LANES = N only, and a bare
+       label for the run at every lane count. A listed run that passes is
+       reported on a ``known failure passes`` line and does not fail the
+       regression. A time-out, a crash or a log without a verdict fails a
+       test even when it is listed.
    * - ``make coverage``
      - Functional and code coverage of the last ``make test`` (below).
    * - ``make sim TEST=name SEED=n``
@@ -105,8 +105,38 @@ Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
 ``dv/tests_*.mk``) run only on that model. Each has a twin with sixteen times
 the words in the LANES = 16 list, except the ``loop_step``, ``loop_ramp`` and
 ``loop_restart`` tests, whose twins would take several minutes each.
-``DV_SELECT`` picks runs of ``make test`` by a regular expression on their
-labels.
+``slip_turn_end``, ``slip_right_payload`` and ``slip_outlived_8db`` join the
+main list at LANES = 16 and 4 only. The first two place an idle clock after a
+symbol that ends a word at those sizes alone, and the third has the same
+symbol count at both. ``DV_SELECT`` picks runs of ``make test`` by a regular
+expression on their labels.
+
+The lists of ``dv/dv.mk`` and ``dv/tests_*.mk`` give these runs (``DV_MAIN``
+on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
+
+.. list-table:: Runs of ``make test``
+   :header-rows: 1
+
+   * - Command
+     - Main list
+     - LANES = 16 lists
+     - Runs
+   * - ``make test``
+     - 97
+     - 61
+     - 158
+   * - ``make test DV_LANES=4 DV_TESTS_16=``
+     - 97
+     - none
+     - 97
+   * - ``make test DV_LANES=64 DV_TESTS_16=``
+     - 105 (94 and 11 twins)
+     - none
+     - 105
+   * - ``make test DV_LANES=256``
+     - 114
+     - 61
+     - 175
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -134,26 +164,29 @@ resources, measured with ``/usr/bin/time`` on a shared 8-core machine:
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The figures below come from a model that differs from this RTL in two
-places. In the model the argument of the slicer error in ``trg_bps_lane`` is
-declared with a signed typedef (see Gate-level simulation), where this RTL
-has a plain signed vector. The two forms differ in how the synthesis front
-end reads a part-select and not in what the simulator reads, and
-``make test`` at LANES = 16 and 4 and ``make test-unit`` give the same
-results on both forms. The look-ahead visibility of trg_interp is a chain in
-the model and a parallel-prefix AND in this RTL. At LANES = 256 the
+The figures below come from a model of the previous RTL, built before this
+revision changed slip correction, the fine index of pilot lanes, the commit
+and the register file reset, and not rebuilt since. It also differs from this
+RTL in two further places. In the model the argument of the slicer error in
+``trg_bps_lane`` is declared with a signed typedef (see Gate-level
+simulation), where this RTL has a plain signed vector. The two forms differ in
+how the synthesis front end reads a part-select and not in what the simulator
+reads, and ``make test`` at LANES = 16 and 4 and ``make test-unit`` gave the
+same results on both forms. The look-ahead visibility of trg_interp is a chain
+in the model and a parallel-prefix AND in this RTL. At LANES = 256 the
 look-ahead is one word, and the prefix AND over one word is the same
-expression as the chain. The tests ``bps_commit_stream``,
-``slip_blind_idle``, ``slip_pb_idle``, ``rotation_sweep_pb``,
-``rotation_sweep_blind``, ``reset_edges``, ``apb_presetn`` and the
-``spec_*`` tests are not in its testbench, whose throughput tests do not
-wait one superframe and the latency after each commit, so these have run at
-LANES = 16 and 4 (and all but the ``spec_*`` tests at LANES = 64) only.
+expression as the chain. The tests ``bps_commit_stream``, ``slip_blind_idle``,
+``slip_pb_idle``, ``rotation_sweep_pb``, ``rotation_sweep_blind``,
+``reset_edges``, ``apb_presetn`` and the ``spec_*`` tests are not in its
+testbench, whose throughput tests do not wait one superframe and the latency
+after each commit, so these have run at LANES = 16 and 4 (and all but the
+``spec_*`` tests at LANES = 64) only.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
-on this model and the 61 LANES = 16 runs on the LANES = 16 model. All pass
-except the known issues: the AWGN penalties of pilot-only mode in
-``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
+on this model (the 114 of the current list less the 24 above) and the 61
+LANES = 16 runs on the LANES = 16 model of the same revision. All passed
+except the known issues of that revision: the AWGN penalties of pilot-only
+mode in ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
 ``awgn_64qam_pilot`` (0.49 to 0.65 dB) at LANES = 256, and
 ``awgn16_qpsk_pilot`` and ``slip16_noise_block_130`` at LANES = 16. It took
 30 min 18 s with four jobs. Every ``loop_step`` run holds FREQ within
@@ -204,12 +237,14 @@ are checked as well.
 
    * - Step
      - Result
-   * - 91 runs on the LANES = 4 model
-     - 89 pass. ``ber_awgn`` and ``awgn_64qam_pilot`` fail as known issues
-       (pilot-only AWGN penalty). The latency is 170 clocks on every word
-       in every mode.
-   * - Build of the LANES = 4 model and the runs, idle 8-core machine
-     - 68 s
+   * - 97 runs on the LANES = 4 model
+     - Eight are listed in ``dv/known_failures.txt`` at this size:
+       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
+       ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind`` and
+       ``false_slips_block_qpsk7``, ``slip_outlived_8db``,
+       ``bps_commit_stream`` and ``spec_presetn_write``.
+   * - Build of the LANES = 4 model and the runs, 8 cores
+     - 82 s
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~
@@ -233,7 +268,11 @@ units in ``loop_step_s32_pilot`` with 20,000 words a step. Every FREQ read of
 these runs matches the model, so the tolerance, not the block, is sized for
 LANES = 256.
 
-.. list-table:: ``make test DV_LANES=64 DV_TESTS_16=`` on the RTL of this revision
+The figures below were measured on the previous RTL (see Full-size model),
+with a testbench that did not yet hold the ``spec_*`` tests. The list now
+adds those 17 runs to the 88 below.
+
+.. list-table:: ``make test DV_LANES=64 DV_TESTS_16=``
    :header-rows: 1
 
    * - Step
@@ -271,8 +310,8 @@ location, the confirmation rule and the floor). M47 sits on the prefix AND
 of the trg_interp look-ahead visibility and was placed by hand in place of
 M09, whose line is gone. Its fault is the one that the operator list gives
 for its line. A row leaves the table only when its line is gone, which is
-why M09, M42, M45 and M46 are missing. Each row gives the old and
-new text of one line and the test that must catch it, written
+why M05, M07, M09, M10, M33, M42, M45 and M46 are missing. Each row gives the
+old and new text of one line and the test that must catch it, written
 ``test:seed`` with an optional lane count (16 unless given) and plusargs
 (``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
 the committed tree, never a switch in the product. The rows of the units
@@ -291,7 +330,7 @@ job server (``MUTANT_JOBS`` wide) in three steps:
    variable ``trg_mutant_pkg::active`` with the row number, set by the
    plusarg ``+MUTANT=n``. A statement, an ``if`` condition, a continuous
    assignment and a field of an assignment pattern can be selected. Where
-   the faulty line is one line of a longer statement (M24, M33), the whole
+   the faulty line is one line of a longer statement (M24), the whole
    statement is selected and written on its first line. A line that the
    copy does not lint with, a parameter override (M20) and the only row of
    its lane count (M17) are built as models of their own.
@@ -351,12 +390,12 @@ waived, and the run fails when more are.
        the seven proofs take about 30 s of one core.
 
 The proofs run first, one SymbiYosys task at a time outside the job
-server, while the models build. A model of its own is built after the unmutated model of its lane
-count and takes from the compiler cache every object that the fault leaves
-unchanged. Verilator includes every class header in every generated file,
-so a fault that changes a class header, such as the delay depth of M20,
-recompiles the whole model. The unmutated
-LANES = 16 model is built from the same sources and flags as the regression
+server, while the models build. A model of its own is built after the
+unmutated model of its lane count and takes from the compiler cache every
+object that the fault leaves unchanged. Verilator includes every class header
+in every generated file, so a fault that changes a class header, such as the
+delay depth of M20, recompiles the whole model. The unmutated LANES = 16
+model is built from the same sources and flags as the regression
 model of ``make test``, so after that target it comes from the cache.
 
 A model that does not build fails each of its rows as a build error. Its
@@ -366,9 +405,8 @@ The test log of a row that crashes or times out is kept there as well.
 
 In ``.ci/run`` the step runs as ``make mutants DV_BUILD_JOBS=2
 MUTANT_JOBS=<cores>`` after the regression, from a clean clone with an
-empty compiler cache. On the RTL of this revision it killed the 41 rows with
-a test, M47 among them by the assertion ``a_grid_run`` of the trg_interp
-checker, proved M15 equivalent and waived M11.
+empty compiler cache. On the RTL of this revision it killed the 37 rows with
+a test, proved M15 equivalent and waived M11.
 
 .. list-table:: Cost of ``make mutants`` in ``.ci/run``
    :header-rows: 1
@@ -376,10 +414,10 @@ checker, proved M15 equivalent and waived M11.
 
    * - Machine
      - Wall time
-   * - 8 cores, otherwise idle (``MUTANT_JOBS=8``)
-     - 376 s
+   * - 8 cores (``MUTANT_JOBS=8``)
+     - 421 s
    * - 2 cores pinned with ``taskset`` on an 8-core machine loaded with a
-       layout run (``MUTANT_JOBS=2``)
+       layout run (``MUTANT_JOBS=2``), previous RTL with 43 rows
      - 1,359 s
 
 Test plan
@@ -501,10 +539,16 @@ Test plan
    * - ``slip_noise``, ``slip_step``, ``slip_start``, ``slip_gap``
      - Real slips from phase noise, a directed step corrected back to its
        location, a constellation turned from the start, and a slip before a
-       gap whose confirming pilot is cut off.
+       gap that hides the next pilot, so that the slip counts as confirmed
+       and is corrected back to its step.
    * - ``false_slips``
-     - No false slip from a lone bad pilot at QPSK 7 dB and 16QAM 8 dB, and
-       none from two pilots in one block.
+     - Lone pilots turned by a quarter turn in the channel at QPSK 7 dB and
+       16QAM 8 dB. Outside blind mode no slip flag may appear. In blind mode
+       a payload segment may be turned only where noise turned a neighbour
+       of the pilot as well, so the count of turned segments may exceed the
+       expected count of such pairs by at most three standard deviations
+       and one. ``false_slips_block_two_pilots`` (16 dB, two pilots in one
+       block, ``+STRICT``) may turn none.
    * - ``loop_step``, ``loop_ramp``
      - Frequency steps through 0, +/-100 and +/-200 MHz at every spacing in
        each estimation mode, phase noise off at 20 dB. FREQ averaged over the
@@ -527,9 +571,11 @@ Test plan
    * - ``apb_presetn``
      - Transfers against ``presetn`` of one to three clocks under traffic.
        An access phase that ends at the first low edge completes there, so a
-       write of SEED_X is lost, a read of ID returns the identifier and a
-       write of ID sets ``pslverr``. Further transfers have their setup edge
-       at the first low edge or one or two edges after it. Those whose access
+       write of SEED_X acts and the register file reset at the next edge
+       restores the default, a read of ID returns the identifier, a write of
+       ID sets ``pslverr`` and a COMMIT leaves no request. Further transfers
+       have their setup edge at the first low edge or one or two edges after
+       it. Those whose access
        phase meets the reset wait and complete at the second high edge, and
        the others complete without wait states. Their writes of SEED_X land,
        a read outside the map returns 0 with ``pslverr``, and a COMMIT held
@@ -556,20 +602,29 @@ Test plan
      - ``presetn`` while locked, with an active set away from the defaults
        and the loop held at 5 MHz. STATUS.LOCK, STATUS.FRAMED, FREQ and the
        active set are kept, the snapshot and live counters restart from 0,
-       and TABLES_READY is read back to back.
+       the shadow set reads its defaults, and TABLES_READY is 0 in the first
+       cycle after the reset and then read back to back.
    * - ``spec_tables_edge``
-     - Superframe starts at exactly e + 20 (no commit) and e + 21 (commit)
-       after a MODE write, an LFSR_TAPS write without strobes, ``rst_n`` and
-       ``presetn``, with STATUS read back to back across the edge where
-       TABLES_READY rises.
+     - Superframe starts with a request pending at exactly e + 3 (no commit)
+       and e + 4 (commit) after a restart of the jump engine at edge e by a
+       new LFSR_TAPS value, by ``rst_n``, and by the register file reset
+       over other and over the default taps, with a held STATUS read across
+       the edge where TABLES_READY rises. After a MODE write and an
+       LFSR_TAPS write without strobes or of the value it holds, a
+       superframe start at e or e + 1 commits.
    * - ``spec_commit_meet``
-     - Reads of CTRL, STATUS and MODE at a commit edge, COMMIT written at a
-       commit edge (committed again a superframe later), COMMIT written
-       under ``rst_n``, and ``presetn`` at a commit edge.
+     - Reads of CTRL, STATUS and MODE at a commit edge. COMMIT written at a
+       commit edge (taken by that commit) and at the edge after it
+       (committed again a superframe later), a MODE write at the edge after
+       a commit, ``rst_n`` at the edge after a commit (the request stays and
+       the superframe is counted), COMMIT written under ``rst_n``, and
+       ``presetn`` at a commit edge (the word commits and the register file
+       then holds its defaults and no request).
    * - ``spec_apb_strobes``
      - SNAPSHOT and CLEAR without ``pstrb[0]``, writes of 0 to CTRL with a
-       request pending, a MODE write without strobes, and writes to
-       read-only and unmapped offsets with strobes 0, 5, 10 and 15.
+       request pending, MODE and LFSR_TAPS writes without strobes that must
+       leave the tables ready, and writes to read-only and unmapped offsets
+       with strobes 0, 5, 10 and 15.
    * - ``spec_apb_sequences``
      - The bus sequences outside APB4 that the interface chapter defines,
        driven at the pins: an access without a setup phase, ``psel`` low in
@@ -606,20 +661,47 @@ Test plan
    * - ``spec_rst_n_port``
      - The register port through ``rst_n`` held for two superframe lengths
        and about 25 transfers, with traffic running into it. STATUS reads 0
-       in LOCK, FRAMED and TABLES_READY and FREQ reads 0. The counters and the power registers
-       keep their values and count nothing, CLEAR zeroes the counters and
-       leaves the snapshot and the power registers, and shadow writes and a
-       commit request land and are committed after the reset.
+       in LOCK, FRAMED and TABLES_READY and FREQ reads 0. The counters and
+       the power registers keep their values and count nothing, CLEAR
+       zeroes the counters and leaves the snapshot and the power registers,
+       and shadow writes and a commit request land and are committed after
+       the reset.
    * - ``spec_tables_writes``
-     - With a commit pending and the jump tables ready, writes of BPS, the
-       seeds, LOOP, LOOP_INIT, LOCK, SLIP and CTRL, writes to read-only
-       offsets and to offsets that differ from MODE or LFSR_TAPS above bit
-       6, reads of MODE and LFSR_TAPS, and MODE and LFSR_TAPS writes with
-       ``psel`` low in the access phase, each followed by a read of STATUS
-       that must show the tables ready. The next superframe start commits.
-       A held LFSR_TAPS write then restarts the engine at every edge, and
-       STATUS is read back to back until the tables are ready again. The
+     - With a commit pending and the jump tables ready, writes of MODE,
+       BPS, the seeds, LOOP, LOOP_INIT, LOCK, SLIP and CTRL, a write of
+       LFSR_TAPS with the value it holds, writes to read-only offsets and to
+       offsets that differ from MODE or LFSR_TAPS above bit 6, reads of MODE
+       and LFSR_TAPS, and MODE and LFSR_TAPS writes with ``psel`` low in
+       the access phase, each followed by a read of STATUS that must show
+       the tables ready. The next superframe start commits.
+       A held LFSR_TAPS write of one new value must then restart the engine
+       at its first edge only, and one whose data alternates at every edge,
+       with STATUS read back to back until the tables are ready again. The
        bus order assertions are held off for the sequences outside APB4.
+   * - ``spec_commit_early``
+     - MODE written at edge E, COMMIT at E + 2 and a superframe start at
+       E + 10, which must commit, with STATUS and CTRL read around it. Then
+       LFSR_TAPS writes without strobes and of the value it holds, which
+       keep TABLES_READY, and a new value at edge T, after which STATUS held
+       from T + 2 must show TABLES_READY 0 after edges T to T + 3. A
+       superframe start at T + 3 leaves the request pending and one at
+       T + 4 commits.
+   * - ``spec_presetn_write``
+     - Writes of SEED_X and MODE whose access phase ends at the only edge at
+       which ``presetn`` is sampled low. Each completes without
+       ``pslverr`` and shows in the next cycle, ``pready`` is low at the
+       edge after, and the register then reads its default. Then
+       ``presetn`` at the edge after a commit, COMMIT at the edge of
+       ``presetn`` that also accepts a superframe start, which commits, and
+       COMMIT at the edge of ``presetn`` with the superframe start at the
+       reset edge after it, which commits nothing.
+   * - ``spec_freq_edge``
+     - Pilot-only mode with the loop tracking 5 MHz at 18 dB, words accepted
+       at every second edge and FREQ read at every edge by a held read. The
+       increment of a word accepted at edge a must show from the read at
+       a + 2 and not at a + 1, FREQ must change on at least one word in
+       eight, and after ``rst_n`` at the edge after the last word FREQ must
+       read 0.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter
@@ -642,6 +724,25 @@ Test plan
        +pi/8 on block boundaries halfway between pilots, so the fine index
        rises and falls by exactly pi/4. No quarter turn and no slip may be
        reported, and no bit may be in error.
+   * - ``slip_turn_end``
+     - Blind 16QAM without noise and with the loop off, S = 64, on the
+       payload of seed 9. A carrier profile turns the segment before a pilot
+       by a quarter turn, puts the search at the pilot pi/4 away from that
+       of the symbol before it, and leaves the clock after the pilot's word
+       idle. Judged against the symbol before it the pilot ends the turn, so
+       the payload after it must not be turned in either polarization.
+   * - ``slip_right_payload``
+     - The same at S = 128 on the payload of seed 47, with a carrier step of
+       -pi/4 100 symbols before the pilot and the symbols around it pi/4
+       above the payload. The pilot is right against the symbol before it
+       and a quarter turn off at its own search angle, so the payload on
+       both sides of it must not be turned.
+   * - ``slip_outlived``
+     - Blind DP-16QAM at 8 dB and 1 MHz, 16 phases, joint sliding window of
+       16, S = 32, 7,500 words (``slip_outlived_8db``). No payload segment
+       between two pilots may keep the quarter turn of the segment before
+       it, where the turn of a segment is the rotation with the fewest bit
+       errors.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.
@@ -650,6 +751,11 @@ Test plan
        symbols per point), each checked against its target plus three
        standard deviations of its own error counts. A run whose three
        deviations exceed 0.1 dB fails as too short.
+   * - ``rsnr_cost``
+     - RSNR at BER 1e-2 of the block and, with ``+DOUBLE``, of the double
+       model, over 10^6 payload symbols per point (``make perf`` only). The
+       quantization loss must stay within 0.15 dB, and with ``+COST`` the
+       RSNR cost within 0.3 dB.
    * - ``slip_count``
      - Slips and corrected symbols per averaging mode, against the model,
        with the rotation-matching detector at the output.
@@ -670,9 +776,10 @@ over all 144 combinations of format, phases, span, averaging, window and
 joint or per-polarization averaging, with gaps, restarts, commits and resets,
 and directed ties, pilot exclusion and short windows. The slip bench places
 slips at every lane position, at word boundaries and before gaps, and pilot
-magnitudes at and around the floor. It checks the quadrant of every lane and
-the slip flags of every word, and the slip and corrected-symbol counts of
-every word with a slip event.
+magnitudes at and around the floor. Its pilot lanes carry the fine index of
+the lane before them, as trg_bps delivers it. It checks the quadrant of every
+lane and the slip flags of every word, and the slip and corrected-symbol
+counts of every word with a slip event.
 
 LANES = 64 is the smallest lane count at which trg_bps splits a word into
 leading groups, which the windows of the previous word reach into, and later
@@ -686,16 +793,16 @@ Two directed tests aim at these structures and run at every lane count:
   from the groups and words its sum can see. The run fails unless some flat
   symbols were decided away from the first test phase.
 * ``slots`` places one slip in the segment of each pilot of a word with even
-  odds, on the segment's first symbol, on the pilot itself or in between.
+  odds, on the segment's first symbol, on the pilot itself or in between,
+  and in 30 % of the words one more after the last pilot.
   A random quadrant replaces the reported one at 1 % of the pilots and the
   magnitude falls below the floor at 5 %, so that most slips are accepted.
   The run fails unless a slip was accepted, and at LANES = 64 unless one was
   accepted at slot 1.
 
-Two consecutive pilots never both accept a slip, because the first needs the
-candidate of the second to equal its own and the second needs it to differ.
-At LANES = 64 the slip count of a word is therefore at most 1 per
-polarization, and counts of 2 or more are reached only from LANES = 128.
+Consecutive pilots can both accept a slip, as a wrong pilot and the next
+pilot that takes it back do, so from LANES = 64 on a word can count two slips
+per polarization.
 
 .. list-table:: Unit runs and words per run
    :header-rows: 1
@@ -918,9 +1025,10 @@ a plain signed vector. The other part-selects of signed typedef variables
 (in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
 own width or reduce to one bit, and only this test exercises them.
 
-``make gate SYN_CORES=8 -j4`` on the RTL of this revision took 32 min on an
-otherwise idle 8-core machine, at a peak of 7.6 GB (the Icarus build). Times
-below are wall clock with peak resident memory.
+``make gate`` has not run on this revision. The figures below are those of
+the previous RTL (see Full-size model). ``make gate SYN_CORES=8 -j4`` took
+32 min there on an otherwise idle 8-core machine, at a peak of 7.6 GB (the
+Icarus build). Times below are wall clock with peak resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -957,197 +1065,12 @@ Results
 Bit errors count a Gray mapping per axis, and theory is that of Gray-mapped
 square QAM.
 
-``make perf PERF_LANES=256`` measures the slips of every averaging mode,
-DP-16QAM at 8 dB SNR and 1 MHz linewidth, over 2,020 words (about 10^6
-payload symbols over both polarizations) per run. Slips and corrected symbols
-are the block's own counters for both polarizations. Detector slips and the
-turned segments that outlived a pilot come from the rotation-matching
-detector at the output. The figures below were measured on the full-size
-model (see Full-size model). The same run measured RSNR cost, quantization
-loss and the AWGN penalty in every mode, and 39 of the 40 rows of its table
-met their targets. The pilot-only RSNR cost is the miss (below). It took
-12 minutes with two jobs, beside the main list. The seven further seeds of
-blind 64QAM (``awgn_64qam_blind_s319`` to ``_s325``) have not run at
-LANES = 256.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mode
-     - Averaging
-     - Slips
-     - Corrected symbols
-     - Detector slips
-     - Outlived a pilot
-     - BER
-   * - pilot and BPS
-     - block 16, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.117
-   * - pilot and BPS
-     - block 16, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.123
-   * - pilot and BPS
-     - block 32, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.112
-   * - pilot and BPS
-     - block 32, per polarization
-     - 0
-     - 0
-     - 0
-     - 1
-     - 0.118
-   * - pilot and BPS
-     - block 64, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.110
-   * - pilot and BPS
-     - block 64, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.115
-   * - pilot and BPS
-     - sliding 16, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.117
-   * - pilot and BPS
-     - sliding 16, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.122
-   * - pilot and BPS
-     - sliding 32, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.112
-   * - pilot and BPS
-     - sliding 32, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.118
-   * - pilot and BPS
-     - sliding 64, joint
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.108
-   * - pilot and BPS
-     - sliding 64, per polarization
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.114
-   * - blind
-     - block 16, joint
-     - 1,486
-     - 14,733
-     - 214
-     - 110
-     - 0.132
-   * - blind
-     - block 16, per polarization
-     - 2,643
-     - 26,034
-     - 619
-     - 295
-     - 0.150
-   * - blind
-     - block 32, joint
-     - 242
-     - 397
-     - 26
-     - 15
-     - 0.116
-   * - blind
-     - block 32, per polarization
-     - 856
-     - 1,042
-     - 142
-     - 86
-     - 0.131
-   * - blind
-     - block 64, joint
-     - 52
-     - 393
-     - 24
-     - 24
-     - 0.108
-   * - blind
-     - block 64, per polarization
-     - 220
-     - 1,460
-     - 86
-     - 92
-     - 0.118
-   * - blind
-     - sliding 16, joint
-     - 2,835
-     - 50,538
-     - 844
-     - 410
-     - 0.144
-   * - blind
-     - sliding 16, per polarization
-     - 86
-     - 1,631
-     - 1,737
-     - 827
-     - 0.172
-   * - blind
-     - sliding 32, joint
-     - 1,091
-     - 19,979
-     - 124
-     - 63
-     - 0.119
-   * - blind
-     - sliding 32, per polarization
-     - 2,383
-     - 43,776
-     - 417
-     - 198
-     - 0.136
-   * - blind
-     - sliding 64, joint
-     - 135
-     - 2,508
-     - 30
-     - 11
-     - 0.108
-   * - blind
-     - sliding 64, per polarization
-     - 636
-     - 11,522
-     - 98
-     - 58
-     - 0.119
+``make perf PERF_LANES=256`` measured RSNR cost, quantization loss and the
+AWGN penalty in every mode on the full-size model of the previous RTL (see
+Full-size model), and 39 of the 40 rows of its table met their targets. The
+pilot-only RSNR cost is the miss (below). It took 12 minutes with two jobs,
+beside the main list. The seven further seeds of blind 64QAM
+(``awgn_64qam_blind_s319`` to ``_s325``) have not run at LANES = 256.
 
 Pilot-only mode
 ~~~~~~~~~~~~~~~
@@ -1442,102 +1365,18 @@ With GAIN_P = 4 (LOOP = 0xa41) the two models agree within 0.001 rad on seeds
 Slip analysis
 -------------
 
-With ``TRG_SLIP_TRACE`` set in the environment the bit-true model prints
-every pilot decision (fine index, count u, reported quadrant, candidate,
-magnitude, floor, next candidate, offset in force, acceptance and location).
+With ``TRG_SLIP_TRACE`` set in the environment the bit-true model prints a
+``SLIP`` line for every pilot decision of each polarization. It gives the
+pilot symbol, its fine index, the count u, the reported quadrant, the pilot
+code, the candidate, the magnitude and whether it passed the floor, the
+candidate of the next pilot (-1 when that pilot is not visible or fails the
+floor), the offset in force before the pilot, whether the pilot was
+confirmed and accepted, the size of the largest step of its segment, the
+location rule that applied (0 when no slip was accepted) and the location.
 Symbols are counted there from the first valid word after the datapath
-reset.
-
-``slip16_noise_block_130`` (blind, 16QAM, 16 phases, block averaging over 64
-symbols per polarization, S = 32, offset 0, 10 dB, 5 MHz) fails because a
-turn of Y outlives three pilots. Every output symbol, flag and register read
-matches the model, so the block follows the rule of the algorithm chapter.
-The decisions below come from ``make sim TEST=slip_noise SEED=130`` with the
-arguments of the label and ``TRG_SLIP_TRACE`` set. Whether a pilot was right
-was found by comparing it with the carrier phase inside the channel, which
-the testbench does not print. Every pilot passed the floor (magnitudes 279
-to 539 against 32). Symbol 118464 is lane 0 of word 7404.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Pilot
-     - a
-     - u
-     - Right
-     - c_j
-     - c_(j+1)
-     - K before, after
-     - Index jump in the segment
-     - Segment before the pilot
-   * - 118464
-     - 26
-     - 0
-     - yes
-     - 3
-     - 2
-     - 3, 3
-     - +2 at the pilot
-     - not turned
-   * - 118496
-     - 26
-     - 0
-     - no
-     - 2
-     - 2
-     - 3, 2 (from 118465)
-     - none
-     - turned
-   * - 118528
-     - 6
-     - 1
-     - no
-     - 2
-     - 3
-     - 2, 2
-     - -20 at the pilot, counted as a turn
-     - turned
-   * - 118560
-     - 6
-     - 1
-     - yes
-     - 3
-     - 2
-     - 2, 2
-     - none
-     - turned
-   * - 118592
-     - 22
-     - 1
-     - yes
-     - 2
-     - 2
-     - 2, 2
-     - +16 at the pilot, not counted as a turn
-     - turned
-   * - 118624
-     - 22
-     - 1
-     - yes
-     - 2
-     - 2
-     - 2, 2
-     - none
-     - not turned
-
-Noise turned pilot 118496 out of its quadrant, although its residual phase
-was only 2.4 pi/64. Pilot 118528 opens a block for which BPS chose index 6
-while the carrier lay 14.4 pi/64 away modulo a quarter turn, so the rotated
-pilot lay close to an axis and was not right either. The two confirmed the
-false candidate 2, which took effect from the first symbol of the segment
-because the segment held no step. Pilot 118560 was right and gave 3, but the
-block ended at pilot 118592 with a jump of exactly pi/4 (index 6 to 22),
-which the unwrap does not count, so the count was a quarter turn off from
-there. Pilot 118592 was right for its own block and gave 2, which refused the
-confirmation of pilot 118560 and matched the offset in force, so the turn
-ended at symbol 118592. These are the first and third conditions under
-Limits in the slip section of the algorithm chapter, and the test stays a
-known failure.
+reset. Whether a pilot was right, in the sense of the limits of slip
+correction in the algorithm chapter, is not printed and has to be found from
+the carrier phase inside the channel.
 
 Coverage
 --------
@@ -1630,8 +1469,9 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16 on the RTL of this revision, over the 144 passing runs of the
-regression (the four known failures are not counted).
+LANES = 16 on the previous RTL (see Full-size model), over the 144 passing
+runs of the regression of that time (its four known failures are not
+counted). They have not been measured on this revision.
 
 .. list-table:: Code coverage of ``rtl/``
    :header-rows: 1
