@@ -1825,11 +1825,11 @@ package trg_tests_spec_pkg;
       plan_words(1);
       presetn_at = 2;
       place(2, 1'b1, REG_CTRL, 32'h1);
-      place(5, 1'b0, REG_CTRL);
+      place(4, 1'b0, REG_CTRL);
       play();
-      if (data_at(3) != 1 || got_at(5) != 0)
+      if (data_at(3) != 1 || got_at(4) != 0)
         fail($sformatf("COMMIT at presetn, superframe start at the reset: CTRL shows %h, then %h", data_at(3),
-                       got_at(5)));
+                       got_at(4)));
       if (trg_model_commits(model) != commits) fail("the model committed at the reset edge");
       stream.hold_sof = 1'b0;
       reading = 1'b1;

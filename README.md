@@ -165,10 +165,6 @@ run of the `make test` lists named below is in that list.
 - `bps_commit_stream` fails with its own schedule falling behind the
   stream (word 448 due on the bus, word 449 there), because its plan was
   adapted to the current commit rule and not yet to its waits.
-- `spec_presetn_write` (LANES = 16 and 4) fails its last round, a COMMIT
-  at the first edge of presetn with the superframe start at the reset edge
-  (CTRL reads 0 where 1 is expected after the write), because it was found
-  last and it is not yet known whether the test or trg_csr is wrong.
 - `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
   -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
   the noisy increment and the reads now sample one edge later.
