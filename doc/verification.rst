@@ -246,6 +246,50 @@ are checked as well.
    * - Build of the LANES = 4 model and the runs, 8 cores
      - 82 s
 
+Turned segments past the next pilot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``slip_outlived`` compares the output with the sent symbols one pilot
+segment at a time, at 8 dB SNR and 1 MHz linewidth in blind mode with 16
+test phases, S = 32 and no gaps. A segment is turned when a quarter turn of
+the sent constellation matches its payload with fewer bit errors than the
+unturned one, and it outlives a pilot when the segment before it carries the
+same turn. The counts cover both polarizations and leave out the first 32
+words, which leaves 7,468 segments in a run of 7,500 words at LANES = 16.
+The scoreboard compared every output word with the bit-true model in each
+run, so the counts are those of the specified algorithm.
+
+.. list-table:: ``make sim TEST=slip_outlived SEED=250 SIM_LANES=16 SIM_ARGS='+WORDS=7500 <mode>'``
+   :header-rows: 1
+
+   * - Averaging (plusargs)
+     - Turned segments
+     - Outlived a pilot
+   * - sliding 16, joint (none, ``slip_outlived_8db``)
+     - 340
+     - 34
+   * - sliding 16, per polarization (``+JOINT=0``)
+     - 605
+     - 60
+   * - block 16, joint (``+SLIDING=0``)
+     - 107
+     - 8
+   * - block 16, per polarization (``+SLIDING=0 +JOINT=0``)
+     - 275
+     - 25
+
+At LANES = 4 ``slip_outlived_8db`` counts 29 of 329. Of the 34 cases of
+the first row, 17 have a wrong pilot after the turn (16 through noise, one
+with its fine angle within pi/16 of a quadrant boundary). In 13 the pilot is
+right but the carrier slips again in the next segment, and that slip is kept
+up to the following pilot (9) or is placed at a larger step that is not the
+slip (4). In 3 a right pilot is followed by a wrong one, and in 1 the next
+pilot's location turns the segment again. No pilot involved failed the
+floor. Three variants of the rule were tried in the C model (slips placed at
+the largest step in their own direction, a direction-aware take-back, and a
+refusal of slips in segments without a large step), and none changed the
+count by more than its spread over eight seeds.
+
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~
 
