@@ -888,16 +888,29 @@ package trg_tests_spec_pkg;
       if (ber > 2e-2) fail($sformatf("BER %0.3e with FORMAT 3 and 2", ber));
     endtask
 
+    // Spread of the proportional term err >>> GAIN_P. Every slope error in
+    // pilot-only mode is one estimate difference of variance v / 2, or v when
+    // LANES > S, scaled by 2^(12 - log2(SPAN)). With polarization averaging
+    // off, v doubles and the two differences are summed at half that scale,
+    // so both settings give the spread of v at V = 1 and 2^(11 - log2(SPAN)).
+    function real proportional_spread(real snr_db);
+      real payload = format == FORMAT_QPSK ? 2592.0 : format == FORMAT_16QAM ? 2560.0 : 2688.0;
+      real noise = payload / 10.0 ** (snr_db / 10.0) + 1.0 / 6.0;
+      int  span = lanes > spacing ? lanes : spacing;
+      real pairs = lanes > spacing ? 2.0 : 1.0;
+      real radians = $sqrt(pairs * noise / (2.0 * 2592.0));
+      return radians * 4096.0 / (2.0 * $acos(-1.0)) * 2048.0 / span / 2.0 ** gain_p;
+    endfunction
+
     // FREQ read through a stretch must never pass the clamp, and its mean
-    // over the second half must lie within 0.2 MHz of the expected value
-    task freq_stretch(longint words, int expected, string what);
+    // over the second half must lie within the tolerance of the expected value
+    task freq_stretch(longint words, int expected, real tolerance, string what);
       bit [31:0] value;
       longint    stop = stream.words + words;
       longint    settled = stream.words + words / 2;
       real       sum = 0.0;
       int        reads = 0;
       real       mean;
-      real       tolerance = 0.2e6 / BAUD * 16777216.0;
       while (stream.words < stop) begin
         reg_read(REG_FREQ, value);
         if (signed'(value) > FMAX || signed'(value) < -FMAX)
@@ -909,8 +922,8 @@ package trg_tests_spec_pkg;
         clocks(3);
       end
       mean = sum / reads;
-      notes.push_back($sformatf("%s: FREQ mean %0.1f over %0d reads of the second half, %0d expected", what, mean,
-                                reads, expected));
+      notes.push_back($sformatf("%s: FREQ mean %0.1f over %0d reads of the second half, %0d +/- %0.1f expected",
+                                what, mean, reads, expected, tolerance));
       if (mean < expected - tolerance || mean > expected + tolerance)
         fail($sformatf("%s: FREQ mean %0.1f, %0d +/- %0.1f expected", what, mean, expected, tolerance));
     endtask
@@ -920,8 +933,10 @@ package trg_tests_spec_pkg;
     task test_freq_limit();
       real   plan[4] = '{-250e6, 250e6, -200e6, 200e6};
       int    words = words_at_16(384);
+      real   snr = 22.0;
+      real   tolerance;
       est_mode = EST_PILOT;
-      trg_channel_set_noise(channel, 22.0);
+      trg_channel_set_noise(channel, snr);
       trg_channel_set_phase(channel, 0.0, plan[0], 0.2);
       trg_channel_set_point(channel, 1, 0);
       loop_init = -(FMAX + 1000);
@@ -942,7 +957,14 @@ package trg_tests_spec_pkg;
           wait_commit($sformatf("loop enable for %0.0f MHz", plan[k] / 1e6));
           reading = 1'b1;
         end
-        freq_stretch(words, plan[k] > 0 ? FMAX : -FMAX, $sformatf("%0.0f MHz", plan[k] / 1e6));
+        // 200 MHz lies only 0.6 units beyond FMAX, so the loop is hardly pulled
+        // onto the clamp and noise lifts FREQ inward of it. The proportional
+        // term adds 0.4 of its spread on each word with a slope error, and the
+        // integrator, held on one side by the clamp, a little more, so the
+        // mean may lie up to one spread inside the clamp.
+        tolerance = proportional_spread(snr);
+        freq_stretch(words, plan[k] > 0 ? FMAX : -FMAX, tolerance,
+                     $sformatf("%0.0f MHz", plan[k] / 1e6));
       end
       drain();
     endtask

@@ -169,9 +169,6 @@ run of the `make test` lists named below is in that list.
   at the first edge of presetn with the superframe start at the reset edge
   (CTRL reads 0 where 1 is expected after the write), because it was found
   last and it is not yet known whether the test or trg_csr is wrong.
-- `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
-  -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
-  the noisy increment and the reads now sample one edge later.
 - The layouts of trg_csr, trg_fo_track and trg_slip, `make synth` of
   trg_ingress, trg_csr, trg_fo_track, trg_slip and the trg_bps argmin module
   at LANES = 256, and `make gate` have not run on this RTL, because the
