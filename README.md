@@ -165,9 +165,6 @@ run of the `make test` lists named below is in that list.
 - `bps_commit_stream` fails with its own schedule falling behind the
   stream (word 448 due on the bus, word 449 there), because its plan was
   adapted to the current commit rule and not yet to its waits.
-- `spec_freq_limit` fails at LANES = 16 (FREQ mean 34 units from FMAX at
-  -200 MHz against a tolerance of 22.4), because the clamp at FMAX biases
-  the noisy increment and the reads now sample one edge later.
 - The layouts of trg_csr, trg_fo_track and trg_slip, `make synth` of
   trg_ingress, trg_csr, trg_fo_track, trg_slip and the trg_bps argmin module
   at LANES = 256, and `make gate` have not run on this RTL, because the
