@@ -397,9 +397,12 @@ package trg_tests_commit_pkg;
         steps_text.push_back(step_text(plan[k].est, plan[k].bps));
         planned_commits.push_back(commit_word);
 
+        // a COMMIT taken at its own superframe start completes as that word is
+        // accepted, and the next step starts with the word after it
         sof_word = commit_word + plan[k].hold * sf_words;
         if (sof_word - vif.in_index > 12) reading = 1'b1;
-        quiet_until(sof_word);
+        if (plan[k].request == REQUEST_ON_SOF && plan[k].hold == 0) quiet_until(sof_word + 1);
+        else quiet_until(sof_word);
       end
       reading = 1'b1;
       run_words(2 * sf_words);

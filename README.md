@@ -162,9 +162,6 @@ run of the `make test` lists named below is in that list.
   `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
   `false_slips16_` forms) fail, because a lone wrong pilot turns the payload
   up to the largest step of the next segment when that step is pi/8 or more.
-- `bps_commit_stream` fails with its own schedule falling behind the
-  stream (word 448 due on the bus, word 449 there), because its plan was
-  adapted to the current commit rule and not yet to its waits.
 - `spec_presetn_write` (LANES = 16 and 4) fails its last round, a COMMIT
   at the first edge of presetn with the superframe start at the reset edge
   (CTRL reads 0 where 1 is expected after the write), because it was found
