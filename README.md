@@ -217,11 +217,11 @@ run of the `make test` lists named below is in that list.
   place the slip at the pilot symbol, because a gap after the pilot word cuts
   its block to 3 symbols and that fine-angle step is the largest, as in the
   model.
-- `bps_commit_stream` fails its check of a late commit on seed 154
-  (LANES = 16 and 4) and seeds 133 and 200 (LANES = 16), outside the
-  regression, because in blind mode with block averaging a step from joint
-  to per-polarization averaging or from a window of 64 to 16 gives the
-  same output for that superframe as the set before, as in the model.
+- `bps_commit_stream` fails its check of a late commit on seeds 154 and
+  200 (LANES = 16 and 4) and seed 133 (LANES = 16), outside the regression,
+  because in blind mode a step from joint to per-polarization averaging, or
+  with block averaging from a window of 64 to 16, gives the same output for
+  that superframe as the set before, as in the model.
 - At LANES = 64, outside CI, ten of the eleven `loop_step`, `loop_ramp` and
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
