@@ -67,8 +67,11 @@ Architecture review
        may appear in pilot and BPS mode, nor with two pilots in one block
        (``+STRICT``). In blind mode the flagged words may not exceed what
        chance pairs of wrong pilots explain.
-     - Pass, all 12 runs at LANES = 16. Two adjacent wrong pilots still
-       confirm a false slip in ``slip16_noise_block_130`` (known issue).
+     - Pass in pilot and BPS mode and with ``+STRICT``. The six blind runs
+       fail at LANES = 16 and the three of the main list at LANES = 4
+       (known issue), because a lone turned pilot usually has a second wrong
+       pilot within two spacings or a right next pilot that returns the turn
+       at a step of pi/8 or more.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.

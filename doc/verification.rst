@@ -238,11 +238,10 @@ are checked as well.
    * - Step
      - Result
    * - 97 runs on the LANES = 4 model
-     - Eight are listed in ``dv/known_failures.txt`` at this size:
+     - Six are listed in ``dv/known_failures.txt`` at this size:
        ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
-       ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind`` and
-       ``false_slips_block_qpsk7``, ``slip_outlived_8db``,
-       ``bps_commit_stream`` and ``spec_presetn_write``.
+       ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind``,
+       ``false_slips_block_qpsk7`` and ``slip_outlived_8db``.
    * - Build of the LANES = 4 model and the runs, 8 cores
      - 82 s
 
@@ -285,10 +284,7 @@ right but the carrier slips again in the next segment, and that slip is kept
 up to the following pilot (9) or is placed at a larger step that is not the
 slip (4). In 3 a right pilot is followed by a wrong one, and in 1 the next
 pilot's location turns the segment again. No pilot involved failed the
-floor. Three variants of the rule were tried in the C model (slips placed at
-the largest step in their own direction, a direction-aware take-back, and a
-refusal of slips in segments without a large step), and none changed the
-count by more than its spread over eight seeds.
+floor.
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~

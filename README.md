@@ -89,7 +89,8 @@ pin of a wrapper output register instead of the ideal clock.
 ## Measured results
 
 The simulation figures at LANES = 256 come from a model (`make build-256`)
-in which the slicer error argument of trg_bps_lane is declared with a signed
+of the RTL before the current slip correction, pilot-lane fine index, commit
+and register-file reset, in which also the slicer error argument of trg_bps_lane is declared with a signed
 typedef and the trg_interp look-ahead visibility is a chain instead of a
 prefix AND. Neither difference changes what is simulated at LANES = 256 (the
 verification chapter says why). Its testbench lacks the directed tests that
@@ -103,13 +104,13 @@ square QAM.
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256, and 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs), LANES = 64 (88 runs), LANES = 16 (152 runs) and LANES = 4 (91 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs) and LANES = 64 (88 runs) on the RTL before the current slip, commit and reset changes, and at LANES = 16 (158 runs) and LANES = 4 (97 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, table in the verification chapter | `make perf PERF_LANES=256` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, measured before the current slip rule | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
@@ -128,7 +129,7 @@ square QAM.
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 15 min 56 s on 8 cores (5.9 GB peak), of which `make test` and `make test-unit` 443 s, `make test DV_LANES=4` 82 s, `make mutants` 421 s and `make lint` 653 s beside them. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 709,742-cell netlist of this RTL (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
-| LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine | `make test DV_LANES=64 DV_TESTS_16=` |
+| LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine, on the RTL before the current slip, commit and reset changes (the list now holds 105 runs) | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
 
@@ -154,21 +155,25 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- `slip_outlived_8db` (LANES = 16 and 4) fails, because at 8 dB and
-  1 MHz noise still carries about one turned segment in ten past a pilot
-  (34 of 340 at LANES = 16, 29 of 329 at LANES = 4), as the Limits of slip
-  correction in the algorithm chapter state.
+- `slip_outlived_8db` (LANES = 16 and 4) misses the requirement that no
+  slip outlives the next pilot, with 34 of 340 turned segments kept past it
+  at LANES = 16 and 29 of 329 at LANES = 4, because a single pilot symbol
+  at 8 dB is often wrong and the carrier can slip again right after a right
+  pilot (cases and modes in the verification chapter).
 - The blind `false_slips` runs (`false_slips_qpsk7_blind`,
   `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
-  `false_slips16_` forms) fail, because a lone wrong pilot turns the payload
-  up to the largest step of the next segment when that step is pi/8 or more.
+  `false_slips16_` forms) fail, for example with 997 turned segments around
+  1,663 lone turned pilots in `false_slips16_16qam8_blind`, because a lone
+  turned pilot usually has a second wrong pilot within two spacings, which
+  the rule takes for a real slip, or a right next pilot that returns the
+  turn at a step of pi/8 or more.
 - The layouts of trg_csr, trg_fo_track and trg_slip, `make synth` of
   trg_ingress, trg_csr, trg_fo_track, trg_slip and the trg_bps argmin module
   at LANES = 256, and `make gate` have not run on this RTL, because the
   commit, reset and slip changes of this revision came after their last runs;
   their figures in the physical design chapter are of the RTL before.
 - The blind-mode figures at LANES = 256 (RSNR cost, quantization loss, AWGN
-  penalties and the slip table) were measured before the current slip rule,
+  penalties and the slip counts) were measured before the current slip rule,
   because the LANES = 256 model has not been rebuilt since.
 - Committing LOOP_INIT with LOOP.ENABLE 0 may not reach FREQ or the NCO
   (seen once at LANES = 16 with an uncommitted test variant), because it was
