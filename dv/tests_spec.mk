@@ -1,9 +1,10 @@
 DV_TB_EXTRA += dv/tb/trg_tests_spec.sv
 
 # label, test, seed, plusargs; run with the main list on the model of DV_LANES.
-# spec_apb_sequences, spec_tables_writes, spec_tables_edge, spec_commit_early
-# and spec_freq_edge drive bus sequences outside the protocol, so they hold
-# the bus order assertions of the trg_csr checker off while they do.
+# spec_apb_sequences, spec_tables_writes, spec_tables_edge, spec_commit_early,
+# spec_freq_edge and spec_loop_init drive bus sequences outside the protocol,
+# so they hold the bus order assertions of the trg_csr checker off while they
+# do.
 DV_TESTS += \
 	spec_reset_defaults:spec_reset_defaults:401: \
 	spec_presetn_keep:spec_presetn_keep:402: \
@@ -21,4 +22,5 @@ DV_TESTS += \
 	spec_tables_writes:spec_tables_writes:414: \
 	spec_commit_early:spec_commit_early:415: \
 	spec_presetn_write:spec_presetn_write:416: \
-	spec_freq_edge:spec_freq_edge:417:
+	spec_freq_edge:spec_freq_edge:417: \
+	spec_loop_init:spec_loop_init:418:

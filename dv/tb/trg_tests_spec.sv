@@ -13,6 +13,13 @@ package trg_tests_spec_pkg;
   localparam bit [31:0] DEFAULT_SEED_Y = 32'h0000_ace1;
   localparam bit [31:0] OTHER_TAPS = 32'h8020_0003;
   localparam int TABLES_BUSY = 4;
+  localparam int UNCHECKED = 32'h8000_0000;
+
+  typedef enum {
+    MEET_NONE,
+    MEET_INIT,
+    MEET_COMMIT
+  } meet_e;
 
   // what the block sampled at one edge
   typedef struct {
@@ -72,6 +79,11 @@ package trg_tests_spec_pkg;
     bit        bus_ready[int];
     bit        bus_error[int];
 
+    // FREQ at every edge of the last loop_init_round, and the word after the
+    // commit word that each read shows
+    bit [31:0] freq_reads[$];
+    int        read_words[$];
+
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
     endfunction
@@ -81,7 +93,7 @@ package trg_tests_spec_pkg;
                           "spec_commit_meet", "spec_apb_strobes", "spec_apb_sequences", "spec_lock_reserved",
                           "spec_format_reserved", "spec_freq_limit", "spec_event_meet", "spec_reset_sof",
                           "spec_rst_n_port", "spec_tables_writes", "spec_commit_early",
-                          "spec_presetn_write", "spec_freq_edge"};
+                          "spec_presetn_write", "spec_freq_edge", "spec_loop_init"};
     endfunction
 
     // edges
@@ -1882,6 +1894,135 @@ package trg_tests_spec_pkg;
       run_words(2 * sf_words);
     endtask
 
+    // LOOP and LOOP_INIT committed at the next superframe start, with words
+    // at every second edge and FREQ read at every edge. A word accepted at
+    // edge a shows in the reads at a + 2 and a + 3. Where told, the
+    // LOOP_INIT write or the COMMIT write completes at the superframe start.
+    task loop_init_round(int init, meet_e meet = MEET_NONE);
+      int words = K_FO + 8;
+      int lead = meet == MEET_NONE ? 0 : 2;
+      int first_read = lead + (meet == MEET_NONE ? 1 : 2);
+      int last_read = lead + 2 * words;
+      quiet_register_port();
+      hold_at_sof();
+      stream.running = 1'b0;
+      reg_write(REG_LOOP, loop_register());
+      if (meet != MEET_INIT) reg_write(REG_LOOP_INIT, 32'(init) & 32'h00ff_ffff);
+      if (meet != MEET_COMMIT) reg_write(REG_CTRL, 32'h1, 4'h1);
+      settle();
+      if ((trg_model_read(model, int'(REG_STATUS)) & 32'h4) == 0 ||
+          (meet != MEET_COMMIT && (trg_model_read(model, int'(REG_STATUS)) & 32'h2) == 0))
+        fail($sformatf("STATUS %h before the superframe start, ready tables and the request expected",
+                       trg_model_read(model, int'(REG_STATUS))));
+      plan_start();
+      plan_idle(lead);
+      for (int w = 0; w < words; w++) begin
+        plan_words(1, w == 0);
+        plan_idle(1);
+      end
+      if (meet == MEET_INIT) place(lead, 1'b1, REG_LOOP_INIT, 32'(init) & 32'h00ff_ffff);
+      if (meet == MEET_COMMIT) place(lead, 1'b1, REG_CTRL, 32'h1, 4'h1);
+      place(first_read, 1'b0, REG_FREQ, 0, 4'h0, last_read - first_read + 1);
+      play();
+      freq_reads.delete();
+      read_words.delete();
+      for (int x = first_read; x <= last_read; x++) begin
+        if (!bus_ready[x]) fail($sformatf("the held FREQ read did not complete at edge offset %0d", x));
+        freq_reads.push_back(data_at(x));
+        read_words.push_back(x < lead + 2 ? -1 : (x - lead - 2) / 2);
+      end
+      expect_pending(1'b0, "after the superframe start");
+      stream.hold_sof = 1'b0;
+    endtask
+
+    // FREQ reads old_value up to word K_FO after the commit and new_value
+    // from there on; UNCHECKED leaves the words before K_FO to the scoreboard
+    function void expect_held(int old_value, int new_value, string what);
+      int expected;
+      foreach (freq_reads[k]) begin
+        int word = read_words[k];
+        if (word < K_FO && old_value == UNCHECKED) continue;
+        expected = word < K_FO ? old_value : new_value;
+        if (freq_reads[k] != 32'(expected))
+          fail($sformatf("%s: FREQ %0d in read %0d (word %0d after the commit), %0d expected", what,
+                         signed'(freq_reads[k]), k, word, expected));
+      end
+    endfunction
+
+    function int distance(int a, int b);
+      return a > b ? a - b : b - a;
+    endfunction
+
+    function int clamped(int value);
+      return value > FMAX ? FMAX : value < -FMAX ? -FMAX : value;
+    endfunction
+
+    // LOOP_INIT committed with the loop off reaches FREQ and the NCO K_FO
+    // words after the commit word, also where its write or the COMMIT write
+    // completes at the superframe start. With the loop on it waits for a
+    // reinitialization word, and turning the loop off holds it at the
+    // LOOP_INIT of the set. Every output word is held to the model.
+    task test_loop_init();
+      int        channel_increment = increment_of(5e6);
+      int        far = -(FMAX / 2);
+      int        values[3] = '{-increment_of(3e6), -(FMAX + 3000), channel_increment};
+      int        held;
+      est_mode = EST_PILOT;
+      sf_words = words_at_16(16);
+      trg_channel_set_noise(channel, 30.0);
+      trg_channel_set_phase(channel, 100e3, 5e6, 0.2);
+      loop_enable = 1'b0;
+      loop_init = channel_increment;
+      note_mode(", loop held at 5 MHz");
+      start_modes();
+      run_words(2 * sf_words + K_FO);
+
+      // loop off, LOOP_INIT alone
+      held = channel_increment;
+      foreach (values[k]) begin
+        int value = values[k];
+        loop_init_round(value);
+        expect_held(held, clamped(value), $sformatf("LOOP_INIT %0d with the loop off", value));
+        held = clamped(value);
+        run_words(sf_words);
+      end
+
+      // the LOOP_INIT write, then the COMMIT write, at the superframe start
+      loop_init_round(-increment_of(8e6), MEET_INIT);
+      expect_held(held, -increment_of(8e6), "LOOP_INIT written at the superframe start");
+      run_words(sf_words);
+      loop_init_round(channel_increment, MEET_COMMIT);
+      expect_held(-increment_of(8e6), channel_increment, "COMMIT written at the superframe start");
+      run_words(sf_words);
+
+      // loop on, then LOOP_INIT far from the channel
+      loop_enable = 1'b1;
+      loop_init_round(channel_increment);
+      run_words(4 * sf_words);
+      loop_init_round(far);
+      foreach (freq_reads[k])
+        if (read_words[k] >= K_FO &&
+            distance(signed'(freq_reads[k]), far) <= distance(signed'(freq_reads[k]), channel_increment))
+          fail($sformatf("LOOP_INIT %0d with the loop on: FREQ %0d at word %0d after the commit, %0d tracked",
+                         far, signed'(freq_reads[k]), read_words[k], channel_increment));
+
+      // loop turned off, with the LOOP_INIT in force and with a new one
+      loop_enable = 1'b0;
+      loop_init_round(far);
+      expect_held(UNCHECKED, far, "loop off with LOOP_INIT in force");
+      run_words(sf_words);
+      loop_init_round(channel_increment);
+      expect_held(far, channel_increment, "LOOP_INIT back at the channel with the loop off");
+      run_words(sf_words);
+      loop_enable = 1'b1;
+      loop_init_round(channel_increment);
+      run_words(4 * sf_words);
+      loop_enable = 1'b0;
+      loop_init_round(FMAX + 3000);
+      expect_held(UNCHECKED, FMAX, "loop off with a new LOOP_INIT");
+      run_words(2 * sf_words);
+    endtask
+
     virtual task run_extra(output bit known);
       if (!handles(name)) begin
         super.run_extra(known);
@@ -1910,6 +2051,7 @@ package trg_tests_spec_pkg;
         "spec_commit_early": test_commit_early();
         "spec_presetn_write": test_presetn_write();
         "spec_freq_edge": test_freq_edge();
+        "spec_loop_init": test_loop_init();
         default: test_freq_limit();
       endcase
     endtask
