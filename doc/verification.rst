@@ -749,6 +749,14 @@ Test plan
        a + 2 and not at a + 1, FREQ must change on at least one word in
        eight, and after ``rst_n`` at the edge after the last word FREQ must
        read 0.
+   * - ``spec_loop_init``
+     - Pilot-only mode at 30 dB with a 5 MHz offset, FREQ read at every
+       edge. LOOP_INIT committed with ENABLE 0 (inside, beyond and at the
+       other sign of FMAX, and with its write or the COMMIT completing at
+       the superframe-start edge) must hold the old FREQ through word
+       E + 23 of commit word E and read CLAMP(LOOP_INIT, FMAX) from
+       E + 24. With ENABLE 1 the committed value must not pull FREQ from
+       the tracked offset, and ENABLE 1 to 0 must load LOOP_INIT at E + 24.
    * - ``lock_reset``
      - Datapath resets while locked under traffic, with STATUS read from the
        first cycle after each reset, then the power registers and a counter

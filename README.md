@@ -175,9 +175,6 @@ run of the `make test` lists named below is in that list.
 - The blind-mode figures at LANES = 256 (RSNR cost, quantization loss, AWGN
   penalties and the slip counts) were measured before the current slip rule,
   because the LANES = 256 model has not been rebuilt since.
-- Committing LOOP_INIT with LOOP.ENABLE 0 may not reach FREQ or the NCO
-  (seen once at LANES = 16 with an uncommitted test variant), because it was
-  found late and has not been investigated.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
   path rounds the small slope error of a full word down and the integrator
