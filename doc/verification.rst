@@ -122,21 +122,21 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - LANES = 16 lists
      - Runs
    * - ``make test``
-     - 97
+     - 98
      - 61
-     - 158
+     - 159
    * - ``make test DV_LANES=4 DV_TESTS_16=``
-     - 97
+     - 98
      - none
-     - 97
+     - 98
    * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 105 (94 and 11 twins)
+     - 106 (95 and 11 twins)
      - none
-     - 105
+     - 106
    * - ``make test DV_LANES=256``
-     - 114
+     - 115
      - 61
-     - 175
+     - 176
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -183,7 +183,7 @@ after each commit, so these have run at LANES = 16 and 4 (and all but the
 ``spec_*`` tests at LANES = 64) only.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
-on this model (the 114 of the current list less the 24 above) and the 61
+on this model (the 115 of the current list less the 25 above) and the 61
 LANES = 16 runs on the LANES = 16 model of the same revision. All passed
 except the known issues of that revision: the AWGN penalties of pilot-only
 mode in ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
@@ -237,7 +237,7 @@ are checked as well.
 
    * - Step
      - Result
-   * - 97 runs on the LANES = 4 model
+   * - 98 runs on the LANES = 4 model
      - Six are listed in ``dv/known_failures.txt`` at this size:
        ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
        ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind``,
