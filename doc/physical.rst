@@ -998,13 +998,13 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - Measured by
    * - trg_csr
      - ``-``
-     - 9,000
-     - 349.0
-     - 27.4
-     - 57.6
+     - 9,418
+     - 259.3
+     - 22.9
+     - 49.4
      - 0
-     - 0:25:46
-     - 5,189 MB
+     - 0:41:22
+     - 5,148 MB
      - output register
      - ``make pnr UNIT=trg_csr SYN_CORES=8``
    * - trg_pilot_est
@@ -1112,8 +1112,9 @@ took 38 min at 1.6 GB. Detailed routing on eight threads took 51 min and
 set the peak of the run at 21,193 MB, against 2.2 GB for the final report.
 The machine ran two-job simulations beside it.
 
-trg_csr routed every one of its 8,543 signal nets with no DRC violation and
-met setup by +1,091.9 ps at BC. Its worst setup path runs from
+trg_csr routed every one of its 8,962 signal nets with no DRC violation and
+met setup by +1,060.7 ps at BC, on eight cores of a machine shared with
+simulations. Its worst setup path runs from
 ``close_shift`` of the lock machine to the counters (``live``), and its
 worst hold path at BC from a configuration register to an output register.
 

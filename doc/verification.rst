@@ -679,9 +679,9 @@ Test plan
      - FORMAT 3 beside FORMAT 2 in pilot and BPS mode and in blind mode.
    * - ``spec_freq_limit``
      - Offsets of +/-250 and +/-200 MHz with the loop started at the clamp.
-       FREQ never passes +/-FMAX, and its mean over the second half of each
-       offset lies within one spread of the proportional term inside the
-       clamp. The spread follows from the estimator noise of the algorithm
+       FREQ never passes +/-FMAX. Over the second half of each offset its
+       mean lies within 0.2 MHz of the clamp at +/-250 MHz, and within one
+       spread of the proportional term at +/-200 MHz. The spread follows from the estimator noise of the algorithm
        chapter (73 units, about 0.65 MHz, for 16QAM at 22 dB, S = 32 and
        GAIN_P = 5 at LANES = 16 and 4). At +/-200 MHz, 0.6 units beyond
        FMAX, noise lifts the mean 9 to 34 units inside the clamp at

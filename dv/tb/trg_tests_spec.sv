@@ -969,12 +969,14 @@ package trg_tests_spec_pkg;
           wait_commit($sformatf("loop enable for %0.0f MHz", plan[k] / 1e6));
           reading = 1'b1;
         end
-        // 200 MHz lies only 0.6 units beyond FMAX, so the loop is hardly pulled
-        // onto the clamp and noise lifts FREQ inward of it. The proportional
-        // term adds 0.4 of its spread on each word with a slope error, and the
-        // integrator, held on one side by the clamp, a little more, so the
+        // 250 MHz holds the loop on the clamp, so 0.2 MHz applies there. 200 MHz
+        // lies only 0.6 units beyond FMAX, so the loop is hardly pulled onto
+        // the clamp and noise lifts FREQ inward of it. The proportional term
+        // adds 0.4 of its spread on each word with a slope error, and the
+        // integrator, held on one side by the clamp, a little more, so that
         // mean may lie up to one spread inside the clamp.
-        tolerance = proportional_spread(snr);
+        if (plan[k] > 210e6 || plan[k] < -210e6) tolerance = 0.2e6 / BAUD * 16777216.0;
+        else tolerance = proportional_spread(snr);
         freq_stretch(words, plan[k] > 0 ? FMAX : -FMAX, tolerance,
                      $sformatf("%0.0f MHz", plan[k] / 1e6));
       end
