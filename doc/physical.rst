@@ -1042,13 +1042,13 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_ingress SYN_CORES=8``
    * - trg_slip
      - 16
-     - 21,067
-     - 82.5
-     - 21.1
-     - 43.3
+     - 21,360
+     - 91.1
+     - 26.2
+     - 48.3
      - 0
-     - 0:18:49
-     - 8,642 MB
+     - 0:34:28
+     - 8,924 MB
      - output register
      - ``make pnr UNIT=trg_slip SYN_CORES=8``
    * - trg_interp
@@ -1100,9 +1100,9 @@ with no DRC violation and met setup by +1,159.8 ps at BC.
 trg_ingress routed every one of its 35,624 nets with no DRC violation, and
 met setup by +868.2 ps at BC. Its placement gave 35,805 cells (6,927 um2)
 and clock tree synthesis 36,933 (7,280 um2). The run took 1 h 35 min on eight
-cores of a machine shared with simulations. trg_slip, on eight cores of an otherwise
-idle machine, routed every one of its 20,007 signal nets with no DRC
-violation and met setup by +978.7 ps at BC. After clock tree synthesis its
+cores of a machine shared with simulations. trg_slip, on eight cores of a machine shared
+with simulations, routed every one of its 20,277 signal nets with no DRC
+violation and met setup by +976.6 ps at BC. After clock tree synthesis its
 hold repair found no violation.
 
 trg_comp at LANES = 4 routed every one of its 49,507 nets with no DRC
