@@ -1020,13 +1020,13 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - ``make pnr UNIT=trg_pilot_est SYN_CORES=8``
    * - trg_fo_track
      - 16
-     - 17,356
-     - 553.5
-     - 25.1
-     - 55.5
+     - 17,550
+     - 544.1
+     - 19.5
+     - 47.1
      - 0
-     - 0:18:36
-     - 7,269 MB
+     - 0:25:41
+     - 7,358 MB
      - output register
      - ``make pnr UNIT=trg_fo_track SYN_CORES=8``
    * - trg_ingress
@@ -1047,7 +1047,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 26.2
      - 48.3
      - 0
-     - 0:34:28
+     - 0:34:06
      - 8,924 MB
      - output register
      - ``make pnr UNIT=trg_slip SYN_CORES=8``
@@ -1087,15 +1087,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit ran
-with the constraint file of this revision. trg_ingress ran on the RTL of this
-revision, and trg_csr, trg_fo_track and trg_slip on the RTL before its
-commit, reset and slip changes, so their rows do not sign off this revision.
+with the constraint file of this revision. trg_csr, trg_fo_track,
+trg_ingress and trg_slip ran on the RTL of this revision, and trg_pilot_est
+and trg_comp on an earlier revision. No module file, wrapper or
+interface that those two units read has changed since.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
 of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
 at BC.
-trg_fo_track, on the same machine, routed every one of its 16,464 signal nets
-with no DRC violation and met setup by +1,159.8 ps at BC.
+trg_fo_track, on eight cores of an otherwise idle machine, routed every one
+of its 16,518 signal nets with no DRC violation and met setup by +1,181.4 ps
+at BC.
 
 trg_ingress routed every one of its 35,624 nets with no DRC violation, and
 met setup by +868.2 ps at BC. Its placement gave 35,805 cells (6,927 um2)
