@@ -48,7 +48,7 @@ Architecture review
        synthesis, layout unit by unit.
      - ``make synth`` per unit at LANES = 256, which maps each group module
        once, and ``make pnr`` unit by unit.
-     - Budget missed (known issue), about 1,513 cells per lane-phase
+     - Budget missed (known issue), about 1,528 cells per lane-phase
        against a ceiling of 400, summed over the group modules and the glue.
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,173 cells per lane).
@@ -143,7 +143,10 @@ Architecture review
      - ``lfsr_jump`` (non-default taps, random seeds, commits from S = 32
        to 64 and 128 under traffic, no bit error), the ``commit`` proof
        (``a_tables_ready``), and the slack of trg_ingress at LANES = 256.
-     - Pass at LANES = 16. The proof passes. trg_ingress +368 ps.
+     - Pass at LANES = 16. The proof passes. trg_ingress misses the clock
+       at LANES = 256 by 73.6 ps before placement, on the path from the
+       engine's taps through TABLES_READY and the commit to the pilot sine
+       (known issue), and meets it in the layout at LANES = 16.
    * - 10
      - The known pilot values reached only the estimator, so slip check and
        error power had nothing to compare with.

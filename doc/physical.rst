@@ -263,9 +263,11 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_interp,
-trg_slip and trg_comp rows ran with ``SYN_CORES=6`` beside other work, and
-the others with ``SYN_CORES=2``.
+step together, and peak memory the larger of the two. The trg_interp and
+trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est with
+``SYN_CORES=2``, trg_ingress with ``SYN_CORES=8`` beside simulations, and
+trg_fo_track, trg_slip and trg_csr with ``SYN_CORES=6`` beside the
+gate-level run.
 
 .. list-table::
    :header-rows: 1
@@ -280,12 +282,12 @@ the others with ``SYN_CORES=2``.
      - Peak memory
      - Measured by
    * - trg_ingress
-     - 173,536
-     - 678
-     - 43,100
-     - 368.2
-     - 0:14:32
-     - 1,119 MB
+     - 199,530
+     - 779
+     - 45,916
+     - -73.6
+     - 0:04:53
+     - 1,194 MB
      - ``make synth SYN_UNITS=trg_ingress``
    * - trg_pilot_est
      - 198,983
@@ -296,11 +298,11 @@ the others with ``SYN_CORES=2``.
      - 1,049 MB
      - ``make synth SYN_UNITS=trg_pilot_est``
    * - trg_fo_track
-     - 154,117
+     - 154,071
      - 602
-     - 20,898
+     - 20,889
      - 797.3
-     - 0:01:42
+     - 0:01:01
      - 917 MB
      - ``make synth SYN_UNITS=trg_fo_track``
    * - trg_interp
@@ -320,12 +322,12 @@ the others with ``SYN_CORES=2``.
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - 306,580
-     - 1,198
-     - 35,806
-     - 259.4
-     - 0:08:10
-     - 1,550 MB
+     - 313,255
+     - 1,224
+     - 36,707
+     - 300.1
+     - 0:02:48
+     - 1,563 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - 2,348,314
@@ -336,18 +338,22 @@ the others with ``SYN_CORES=2``.
      - 9,367 MB
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
-     - 8,796
+     - 9,032
      - ``-``
-     - 1,188
-     - 824.9
-     - 0:00:40
-     - 379 MB
+     - 1,217
+     - 802.5
+     - 0:00:33
+     - 380 MB
      - ``make synth SYN_UNITS=trg_csr``
 
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
-lane and polarization. Total negative slack is zero in every unit. The
-worst paths are these:
+lane and polarization. trg_ingress misses it by 73.6 ps with a total
+negative slack of 6,738 ps over pilot sine and cosine registers, and total
+negative slack is zero in every other unit. With the flow's speed script
+(``make synth SYN_UNITS=trg_ingress SYN_FLOW_ARGS=SYNTH_MINIMUM_KEEP_SIZE=2000``)
+trg_ingress misses by 119.3 ps, on the path from the active pilot offset.
+The worst paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -357,9 +363,10 @@ worst paths are these:
      - Start
      - End
    * - trg_ingress
-     - ``in_q``, the pilot offset of the active configuration
-     - ``pilots.sin_theta``, through the lane match, the slot selection over
-       the word and the sine table
+     - ``run_taps`` of the jump engine (``trg_lfsr_jump``)
+     - ``pilots.sin_theta``, through the comparison that gives TABLES_READY,
+       the commit of the word, the selection of the pilot code over the word
+       and the sine table
    * - trg_pilot_est
      - ``wrap_up_q`` (``trg_pilot_est_slope``)
      - ``slope_err``, through the wrap count over all 16 estimates
@@ -409,21 +416,21 @@ figures are taken before placement and include no wire delay.
      - Shortest (ps)
      - Measured by
    * - WC
-     - 381.0
-     - 61.0
+     - 355.9
+     - 51.0
      - ``make synth SYN_UNITS=trg_csr``
    * - BC
-     - 186.3
-     - 30.0
+     - 173.9
+     - 24.3
      - ``make synth SYN_UNITS=trg_csr``
 
-The longest path at WC runs from ``paddr[8]`` to ``prdata[14]``.
+The longest path at WC ends at ``prdata[24]``.
 
 The constraint file has no budget of its own for the APB ports. They take
 the delays of every data port, a maximum of 341.3 ps and a minimum of
 85.3 ps. A path from an APB input to an APB output therefore has
 1706.7 - 341.3 - 341.3 = 1024.0 ps, of which the longest read path takes
-381.0 ps at WC, leaving 643.0 ps. Both minimum delays are positive, so the
+355.9 ps at WC, leaving 668.1 ps. Both minimum delays are positive, so the
 hold requirement at an APB output is met by a path of any delay.
 
 Unit structure
@@ -816,7 +823,7 @@ From LANES = 64 on the held sums shrink to two leading groups and two
 context groups per word, and the glue is dominated by the delay lines of
 the word. At LANES = 256 three in five of its cells are flip-flops (about
 15 per lane-phase, 89 % of the area). With the glue the unit comes to about
-1,513 cells per lane-phase, the glue mapped by plain Yosys and the group
+1,528 cells per lane-phase, the glue mapped by plain Yosys and the group
 modules by the flow.
 
 The wall time grows much faster than the glue. The coarse script takes 2 to
@@ -845,12 +852,12 @@ spans up to three groups.
      - Peak memory
      - Measured by
    * - trg_bps_pick
-     - 67,153
-     - 131
-     - 9,049
-     - 864.0
-     - 0:06:56
-     - 721 MB
+     - 74,682
+     - 146
+     - 9,854
+     - 881.6
+     - 0:01:39
+     - 661 MB
      - ``make synth SYN_UNITS=trg_bps_pick``
    * - trg_bps_group
      - 396,603
@@ -869,7 +876,7 @@ spans up to three groups.
      - 7,097 MB
      - ``make synth SYN_UNITS=trg_bps_window``
 
-Through the flow the three modules come to 775 + 583 + 131 = 1,489 cells per
+Through the flow the three modules come to 775 + 583 + 146 = 1,504 cells per
 lane-phase at LANES = 256 before the glue. The group row was measured with
 the slicer error argument of trg_bps_lane as the plain signed vector of this
 RTL (see Gate-level simulation in the verification chapter). The window and
@@ -926,16 +933,16 @@ each group module the unit at LANES = 256 adds up as follows:
      - 274
      - Plain Yosys, 140,034 per instance
    * - ``trg_bps_pick``
-     - 1,074,448
-     - 131
-     - ``make synth SYN_UNITS=trg_bps_pick``, 67,153 per instance
+     - 1,194,912
+     - 146
+     - ``make synth SYN_UNITS=trg_bps_pick``, 74,682 per instance
    * - Glue
      - 197,510
      - 24
      - Plain Yosys, the commands of ``make synth-bps-glue``
    * - Unit
-     - 7,992,262
-     - 976
+     - 8,112,726
+     - 990
      - Sum of the rows above
 
 The unit is more than twice its ceiling, and the glue adds less than 3 % to

@@ -113,10 +113,10 @@ square QAM.
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, measured before the current slip rule | `make perf PERF_LANES=256` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +368, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +259, trg_comp +445, trg_csr +825 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +864 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress -73.6 (miss), trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +300, trg_comp +445, trg_csr +803 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
-| Cells at LANES = 256 | reported | trg_ingress 173,536, trg_pilot_est 198,983, trg_fo_track 154,117, trg_interp 3,651,203 (14,263 per lane), trg_slip 306,580, trg_comp 2,348,314, trg_csr 8,796 | `make synth SYN_UNITS=<unit>` |
-| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,513 (miss): group 775, window 583 and argmin 131 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
+| Cells at LANES = 256 | reported | trg_ingress 199,530, trg_pilot_est 198,983, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip 313,255, trg_comp 2,348,314, trg_csr 9,032 | `make synth SYN_UNITS=<unit>` |
+| trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,528 (miss): group 775, window 583 and argmin 146 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +259.3 ps (WC), hold +22.9 ps (BC) and +49.4 ps (WC), 9,418 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_csr SYN_CORES=8` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +188.9 ps (WC), hold +26.9 ps (BC) and +55.4 ps (WC), 21,078 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=8` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +544.1 ps (WC), hold +19.5 ps (BC) and +47.1 ps (WC), 17,550 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
@@ -137,12 +137,17 @@ Every run in `dv/known_failures.txt` is named below, and the file gives the
 failure line that the run prints for the reason given here. Every failing
 run of the `make test` lists named below is in that list.
 
-- trg_bps misses its area budget with about 1,513 cells per lane-phase at
+- trg_bps misses its area budget with about 1,528 cells per lane-phase at
   LANES = 256 against a ceiling of 400, because the distance and sum widths
   of the bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
   because the unit (about 12.4 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
+- trg_ingress misses the clock before placement at LANES = 256 by 73.6 ps
+  (`make synth SYN_UNITS=trg_ingress`, 119.3 ps with the speed script),
+  because the commit decided in the unit puts the TABLES_READY comparison
+  and the commit select in front of the pilot code and sine table of every
+  slot. Its layout at LANES = 16 meets the clock.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
   `awgn_64qam_pilot` at LANES = 256, 64, 16 and 4, `awgn_qpsk_pilot` and
   `awgn_16qam_pilot` at LANES = 256, `awgn64_qpsk_pilot`,
