@@ -1523,10 +1523,9 @@ Verilator merges across units), and lists every point never reached in
        make rule looks up each function's lines by name at every build and
        fails when one is gone, so the exclusion follows edits.
 
-``make test`` followed by ``make coverage`` gave these figures at
-LANES = 16 on the previous RTL (see Full-size model), over the 144 passing
-runs of the regression of that time (its four known failures are not
-counted). They have not been measured on this revision.
+``make test`` followed by ``make coverage`` in ``.ci/run`` gave these
+figures at LANES = 16 over the 159 runs of the regression, the ten listed
+as known failures included.
 
 .. list-table:: Code coverage of ``rtl/``
    :header-rows: 1
@@ -1535,8 +1534,8 @@ counted). They have not been measured on this revision.
      - Lines
      - Branches
    * - trg_ingress
-     - 36 of 36 (100.0 %)
-     - 50 of 50 (100.0 %)
+     - 42 of 42 (100.0 %)
+     - 66 of 67 (98.5 %)
    * - trg_pilot_est
      - 56 of 60 (93.3 %)
      - 37 of 40 (92.5 %)
@@ -1547,25 +1546,25 @@ counted). They have not been measured on this revision.
      - 63 of 63 (100.0 %)
      - 45 of 47 (95.7 %)
    * - trg_bps
-     - 92 of 92 (100.0 %)
-     - 86 of 94 (91.5 %)
+     - 98 of 98 (100.0 %)
+     - 94 of 102 (92.2 %)
    * - trg_slip
-     - 98 of 103 (95.1 %)
-     - 107 of 113 (94.7 %)
+     - 112 of 117 (95.7 %)
+     - 138 of 147 (93.9 %)
    * - trg_comp
      - 39 of 40 (97.5 %)
      - 24 of 26 (92.3 %)
    * - trg_csr
      - 33 of 33 (100.0 %)
-     - 109 of 111 (98.2 %)
+     - 106 of 108 (98.1 %)
    * - shared (trg_sincos, trg_valid_delay)
      - 5 of 5 (100.0 %)
      - 8 of 8 (100.0 %)
    * - Total
-     - 446 of 456 (97.8 %)
-     - 508 of 533 (95.3 %)
+     - 472 of 482 (97.9 %)
+     - 560 of 589 (95.1 %)
 
-The 35 points not reached fall into these groups:
+The 39 points not reached fall into these groups:
 
 - Logic for more than one pilot slot per word, more than one 16-lane group
   or delay lines longer than one stage, which LANES = 16 does not build into
@@ -1586,6 +1585,8 @@ The 35 points not reached fall into these groups:
   power sums (trg_csr_lock).
 - The clamp of the pilot magnitude (trg_pilot_est), which no test
   reaches.
+- A conditional in ``column_steps`` of trg_lfsr_jump, whose arms depend
+  only on parameters.
 
 Cost
 ~~~~
