@@ -242,8 +242,9 @@ are checked as well.
        ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
        ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind``,
        ``false_slips_block_qpsk7`` and ``slip_outlived_8db``.
-   * - Build of the LANES = 4 model and the runs, 8 cores
-     - 82 s
+   * - Build of the LANES = 4 model and the runs, 8 cores shared with
+       ``make gate``
+     - 90 s
 
 Turned segments past the next pilot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -454,8 +455,8 @@ a test, proved M15 equivalent and waived M11.
 
    * - Machine
      - Wall time
-   * - 8 cores (``MUTANT_JOBS=8``)
-     - 421 s
+   * - 8 cores shared with ``make gate`` (``MUTANT_JOBS=8``)
+     - 516 s
    * - 2 cores pinned with ``taskset`` on an 8-core machine loaded with a
        layout run (``MUTANT_JOBS=2``), previous RTL with 43 rows
      - 1,359 s
