@@ -1081,10 +1081,10 @@ a plain signed vector. The other part-selects of signed typedef variables
 (in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
 own width or reduce to one bit, and only this test exercises them.
 
-``make gate`` has not run on this revision. The figures below are those of
-the previous RTL (see Full-size model). ``make gate SYN_CORES=8 -j4`` took
-32 min there on an otherwise idle 8-core machine, at a peak of 7.6 GB (the
-Icarus build). Times below are wall clock with peak resident memory.
+``make gate`` took 52 min 38 s on this revision with the default
+``SYN_CORES`` and no ``-j``, on an 8-core machine that also ran ``.ci/run``
+and unit synthesis, at a peak of 7.7 GB (the Icarus build). Times below are
+wall clock with peak resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -1093,26 +1093,26 @@ Icarus build). Times below are wall clock with peak resident memory.
    * - Step
      - Result
    * - ``make gate-synth``
-     - 709,742 cells, 104,995 um2. 967 s, peak 4.5 GB.
+     - 717,350 cells, 105,805 um2. 1,274 s, peak 4.5 GB.
    * - Conversion to plain units
-     - 19 units and the top. 225 s, peak 5.5 GB (part of ``make gate-test``).
+     - 19 units and the top. 244 s, peak 5.6 GB (part of ``make gate-test``).
    * - ``make gate-test``
      - Passes. All 96 words come out in their cycles and match the model in
        data, pilot marks, superframe starts, lock and slip flags (12 words
        with pilot marks, 32 locked, 2 with slip flags), and 18 reads and 11
-       writes complete as expected. The unit libraries take about 730 s of
-       Verilator, the largest (trg_bps_window) 221 s at a peak of 2.6 GB,
-       the bench 11 s and the run under 3 s. ``gate_test_fault`` fails as
+       writes complete as expected. The unit libraries take about 1,430 s of
+       Verilator one after the other, the largest (trg_bps_window) 457 s at
+       a peak of 2.6 GB, and the run under 3 s. ``gate_test_fault`` fails as
        planted, with all 96 words wrong.
    * - ``make gate-reset``
      - Passes on the same netlist. Every control output is 0 or 1 in all
-       192 cycles after reset. The Icarus build takes 73 s at a peak of
-       7.6 GB.
+       192 cycles after reset. The Icarus build takes 80 s at a peak of
+       7.7 GB.
    * - ``gate_no_reset``
      - Fails as planted, with unknown outputs in 165 of 192 cycles.
    * - ``make gate-test-rtl``
      - Passes. All 96 words match, and 18 reads and 11 writes complete as
-       expected. The target takes 62 s at a peak of 0.5 GB.
+       expected. The target takes 81 s at a peak of 0.5 GB.
        ``gate_rtl_fault`` fails as planted, with all 96 words wrong.
 
 Results
