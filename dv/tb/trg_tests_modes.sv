@@ -614,6 +614,10 @@ package trg_tests_modes_pkg;
       return int'(hz / BAUD * 16777216.0);
     endfunction
 
+    function int clamped_increment(int value);
+      return value > FMAX ? FMAX : value < -FMAX ? -FMAX : value;
+    endfunction
+
     // err >>> GAIN_I leaves the integrator alone for a positive error below
     // 2^GAIN_I, so the loop settles only that close
     function int dead_zone();
@@ -624,7 +628,7 @@ package trg_tests_modes_pkg;
     // from which every read stays within the tolerance
     task track(real hz, longint words, int tolerance, string what, output longint acquired);
       bit [31:0] value;
-      int target = increment_of(hz) > FMAX ? FMAX : increment_of(hz) < -FMAX ? -FMAX : increment_of(hz);
+      int target = clamped_increment(increment_of(hz));
       longint begin_words = stream.words;
       longint end_words = stream.words + words;
       acquired = -1;

@@ -1977,10 +1977,6 @@ package trg_tests_spec_pkg;
       return a > b ? a - b : b - a;
     endfunction
 
-    function int clamped(int value);
-      return value > FMAX ? FMAX : value < -FMAX ? -FMAX : value;
-    endfunction
-
     // LOOP_INIT committed with the loop off reaches FREQ and the NCO K_FO
     // words after the commit word, also where its write or the COMMIT write
     // completes at the superframe start. With the loop on it waits for a
@@ -2006,8 +2002,8 @@ package trg_tests_spec_pkg;
       foreach (values[k]) begin
         int value = values[k];
         loop_init_round(value);
-        expect_held(held, clamped(value), $sformatf("LOOP_INIT %0d with the loop off", value));
-        held = clamped(value);
+        expect_held(held, clamped_increment(value), $sformatf("LOOP_INIT %0d with the loop off", value));
+        held = clamped_increment(value);
         run_words(sf_words);
       end
 

@@ -90,9 +90,9 @@ pin of a wrapper output register instead of the ideal clock.
 
 The simulation figures at LANES = 256 come from a model (`make build-256`)
 of the RTL before the current slip correction, pilot-lane fine index, commit
-and register-file reset, in which also the slicer error argument of trg_bps_lane is declared with a signed
-typedef and the trg_interp look-ahead visibility is a chain instead of a
-prefix AND. Neither difference changes what is simulated at LANES = 256 (the
+and register-file reset, in which also the slicer error argument of
+trg_bps_lane is declared with a signed typedef and the trg_interp look-ahead
+visibility is a chain instead of a prefix AND. Neither difference changes what is simulated at LANES = 256 (the
 verification chapter says why). Its testbench lacks the directed tests that
 the known issues list as not run at LANES = 256 and the longer throughput
 steps, which have run at LANES = 16 and 4.
