@@ -604,76 +604,70 @@ Slip correction
 ---------------
 
 Slip correction runs in blind mode only. In the other modes, and in unframed
-words, the quadrant of every symbol is 0 and no slip is reported.
+words, the quadrant of every symbol is 0 and no slip is reported. Phases below
+are in 4096ths of a turn, and the segment of pilot j is the symbols after
+pilot j - 1 up to and including pilot j, or from the first symbol of the
+restart segment for its first pilot.
 
-Quarter-turn unwrap. Per polarization, with f(n) = a(n) - 16 the fine angle
-in pi/64 steps, the count u starts at 0 on the first symbol of a restart
-segment and, for every later symbol, changes by::
+Pilot phase. Pilot j has the phase A_j of its product z_p(j) (see Pilot
+estimate), taken with the phase extraction of the pilot estimate. With
+polarization averaging on, both polarizations use the phase of
+z_X(j) + z_Y(j).
+
+Usable pilots. Seen from the word of symbol n, a pilot is available when it
+lies in the restart segment of n, is visible from that word and passes the
+floor, which it does when its magnitude M is at least PILOT_FLOOR. An
+available pilot j is left out when pilots j - 1 and j + 1 are both available
+and its phase lies more than pi/4 from both of theirs::
+
+    |WRAP(A_j - A_(j-1))| > 512  and  |WRAP(A_j - A_(j+1))| > 512
+
+Every other available pilot is usable. A single wrong pilot is left out this
+way, while a carrier step moves the pilots after it together and leaves them
+in.
+
+Quadrant. Symbol n of the segment of pilot j takes the reference::
+
+    both usable:    R = (A_(j-1) + (WRAP(A_j - A_(j-1)) >>> 1)) mod 4096
+    one usable:     R = phase of that pilot
+
+and, with a(n) its fine index, the quadrant::
+
+    q(n) = ((R - 32 * (a(n) - 16) + 512) mod 4096) >> 10
+
+which is the quarter turn that brings the fine angle of the symbol nearest to
+the pilot phase. A pilot is judged at the fine index of the symbol before it,
+as in the search. When neither pilot is usable the quadrant is that of the
+unwrap alone, q(n) = u(n) mod 4 (below).
+
+A symbol uses pilots j - 2 to j + 1 only. Pilot j + 1 lies at most 2S - 1
+symbols after any symbol of the segment, so it is visible at every S and
+LANES unless a gap or restart word cuts the look-ahead first. The pilot
+symbols need the same pilots, so the lock state machine sees their quadrant
+S symbols after them at the latest.
+
+Events. Per polarization, with f(n) = a(n) - 16 the fine angle in pi/64
+steps, the count u starts at 0 on the first symbol of a restart segment and,
+for every later symbol, changes by::
 
     delta = f(n) - f(n - 1)
     u(n)  = u(n - 1) - 1   if delta > 16
     u(n)  = u(n - 1) + 1   if delta < -16
     u(n)  = u(n - 1)       otherwise
 
-The unwrapped step is s(n) = delta + 32 * (u(n) - u(n - 1)), and s = 0 for the
-first symbol of a segment.
+The offset of symbol n is K(n) = (q(n) - u(n)) mod 4, and the offset in force
+is 0 at every restart. A pilot whose offset differs from the offset in force
+counts one slip for its polarization, sets the slip flag of its word and
+becomes the offset in force. Its corrected symbols are the symbols of its
+segment that have its offset and whose words see the pilot.
 
-Candidates. At pilot j with reported quadrant Qv and known quadrant Qp the
-candidate offset is c_j = (Qv - Qp - u(n_j)) mod 4. The pilot passes the floor
-when its magnitude M is at least PILOT_FLOOR.
-
-Decisions. The offset K starts at 0 on every restart. Pilot j is confirmed
-when pilot j + 1 is not visible from the word of pilot j, when pilot j + 1
-fails the floor, or when c_(j+1) = c_j. A slip is accepted at pilot j when
-pilot j passes the floor and c_j differs from the offset K_(j-1) in force.
-Then K_j = c_j. Otherwise K_j = K_(j-1). A pilot that fails the floor
-changes nothing.
-
-Location. The segment of pilot j is the symbols after pilot j - 1 up to and
-including pilot j, or from the first symbol of the restart segment for its
-first pilot. Its largest step is the symbol of the segment with the largest
-``|s(n)|``, the earliest on a tie, or the first symbol of the segment when
-every step is 0. An accepted slip is located as follows, the first rule that
-applies deciding:
-
-1. At the first symbol of the segment, when the last pilot before j that
-   passed the floor in this restart segment accepted a slip without being
-   confirmed, c_j equals the offset in force before that slip, and the
-   largest step of the segment is below 8 (pi/8).
-2. At the largest step of the segment, when pilot j is confirmed.
-3. At pilot j itself.
-
-A pilot that is not confirmed is either wrong or followed by a second slip,
-and only the next pilot can tell which. Rule 3 therefore changes the offset
-from pilot j on, so that a right pilot ends a turn there. When the next pilot
-returns to the old offset and its segment holds no step of pi/8 or more,
-rule 1 takes the whole segment back, so a single wrong pilot turns no payload
-symbol.
-
-Quadrant. Symbol n of the segment of pilot j takes offset K_j when it lies at
-or after the location and pilot j is visible from its word. Otherwise it
-takes K_(j-1). Symbols after the last pilot visible from their word take the
-offset of that pilot. The symbol's quadrant is q(n) = (u(n) + K(n)) mod 4.
-
-Events. An accepted slip counts one slip for its polarization and sets the
-slip flag of the word holding pilot j. Its corrected symbols are the symbols
-of the segment at or after the location whose words see pilot j. A wrong
-pilot that rule 1 takes back therefore counts two slips, one of them with the
-pilot as its only corrected symbol.
-
-Limits. A pilot is right when its reported quadrant Qv is the quadrant of its
-known value turned by the residual phase at the pilot (carrier phase less the
-NCO phase and the fine angle of the symbol before it) rounded to a quarter
-turn. A turn that is present before a right pilot j that passes the floor
-ends at pilot j by rule 2 or 3, unless c_j equals the offset in force, which
-needs a second turn in the same segment that takes the first one back. Noise
-can still make a turn cross a pilot: when pilot j is not right and a slip in
-its segment turns the payload by the same quarter turn as the pilot's error,
-when rule 1 takes back a segment whose first part was right, or when a pilot
-fails the floor. Such a pilot gives no decision and confirms the pilot
-before it, so a wrong pilot followed by one that fails the floor turns the
-payload up to the largest step of the segment after them. At 8 dB and
-1 MHz these cases remain, and the verification chapter gives their count.
+Limits. A segment is turned only where the fine angle lies more than pi/4
+from the reference, which needs a carrier step of pi/2 or more between two
+pilots, noise that takes the reference that far, or a segment without a usable
+pilot. Two neighbouring pilots that are both wrong can pass as a carrier step.
+With polarization averaging off the reference carries the noise of one pilot
+product, so at 8 dB a few segments in 10^4 can still keep a turn past a pilot.
+The verification chapter gives the counts.
 
 Final derotation
 ----------------

@@ -185,8 +185,6 @@ static void advance(struct trg_core *core)
             core->next_fine++;
             progress = 1;
         }
-        if (trg_slip_decide(core))
-            progress = 1;
         while (core->next_quad < core->next_fine && trg_slip_word(core, core->next_quad)) {
             core->next_quad++;
             progress = 1;
@@ -226,8 +224,7 @@ static void datapath_reset(struct trg_core *core)
 
     core->reset_index = core->next_index;
     core->next_ready = core->next_coarse = core->next_fine = core->next_index;
-    core->next_decision = core->next_quad = core->next_lock = core->next_out = core->next_index;
-    core->next_decision_lane = 0;
+    core->next_quad = core->next_lock = core->next_out = core->next_index;
     core->framed = 0;
     core->seg_first = -1;
     core->position = 0;

@@ -95,16 +95,8 @@ struct trg_sym {
     int64_t cum_count;
     int fine[2];
     int qv[2];
+    double phase[2];
     int u[2];
-    int step[2];
-    int cand[2];
-    int floor_ok[2];
-    int k_before[2];
-    int k_after[2];
-    int64_t location[2];
-    int accepted[2];
-    int confirmed[2];
-    int rule[2];
     int quad[2];
     double oi[2], oq[2];
 };
@@ -208,8 +200,6 @@ struct trg_core {
     int64_t next_ready;
     int64_t next_coarse;
     int64_t next_fine;
-    int64_t next_decision;
-    int next_decision_lane;
     int64_t next_quad;
     int64_t next_lock;
     int64_t next_out;
@@ -218,8 +208,6 @@ struct trg_core {
     int prev_fine[2];
     int unwrap[2];
     int offset_k[2];
-    int unconfirmed[2];
-    int unconfirmed_from[2];
 
     /* lock machine */
     int lock_state;
@@ -281,7 +269,7 @@ int trg_interp_word(struct trg_core *core, int64_t index);
 void trg_bps_distances(struct trg_core *core, int64_t index);
 int trg_bps_word(struct trg_core *core, int64_t index);
 void trg_slip_unwrap(struct trg_core *core, int64_t index);
-int trg_slip_decide(struct trg_core *core);
+int trg_slip_pilot(const struct trg_core *core, int64_t g, int p);
 int trg_slip_word(struct trg_core *core, int64_t index);
 int trg_lock_word(struct trg_core *core, int64_t index);
 int trg_output_word(struct trg_core *core, int64_t index);

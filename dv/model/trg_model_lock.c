@@ -76,7 +76,7 @@ static void lock_window(struct trg_core *core, struct trg_word *word, int pilots
 }
 
 /* lock state after a word. It needs only the word's own pilots, whose
- * quadrant follows from their own slip decision, so it runs ahead of the
+ * quadrant follows from the pilots next to them, so it runs ahead of the
  * full output and keeps the loop reinitialization causal down to LANES = 8. */
 int trg_lock_word(struct trg_core *core, int64_t index)
 {
@@ -86,8 +86,14 @@ int trg_lock_word(struct trg_core *core, int64_t index)
     double pilot_power = 0, error_power = 0;
     int pilots = 0;
 
-    if (blind && core->next_decision <= index)
-        return 0;
+    int quads[TRG_MAX_LANES][2];
+    for (int i = 0; i < lanes; i++)
+        for (int p = 0; p < 2; p++) {
+            int64_t g = index * lanes + i;
+            quads[i][p] = blind && trg_sym_at(core, g)->pilot ? trg_slip_pilot(core, g, p) : 0;
+            if (quads[i][p] < 0)
+                return 0;
+        }
 
     memset(&word->event, 0, sizeof(word->event));
     for (int i = 0; i < lanes; i++) {
@@ -96,7 +102,7 @@ int trg_lock_word(struct trg_core *core, int64_t index)
             continue;
         pilots++;
         for (int p = 0; p < 2; p++) {
-            sym->quad[p] = blind ? (sym->u[p] + sym->k_after[p]) & 3 : 0;
+            sym->quad[p] = quads[i][p];
             derotate(core, sym, p);
             double pi = (sym->code[p] & 1) ? -TRG_PILOT_LEVEL : TRG_PILOT_LEVEL;
             double pq = (sym->code[p] & 2) ? -TRG_PILOT_LEVEL : TRG_PILOT_LEVEL;

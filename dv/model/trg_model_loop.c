@@ -151,6 +151,12 @@ void trg_estimate_word(struct trg_core *core, struct trg_word *word)
             }
             sym->mag[p] = mag;
         }
+        if (cfg->pol_avg) {
+            sym->phase[0] = sym->phase[1] = pilot_phase(core, zi[0] + zi[1], zq[0] + zq[1]);
+        } else {
+            sym->phase[0] = pilot_phase(core, zi[0], zq[0]);
+            sym->phase[1] = pilot_phase(core, zi[1], zq[1]);
+        }
 
         if (core->have_pilot) {
             double ei[2], eq[2], psi[2];

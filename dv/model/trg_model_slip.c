@@ -1,23 +1,18 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 
 #include "trg_model_core.h"
+
+#define HALF_QUARTER 512
 
 static int64_t word_of(const struct trg_core *core, int64_t g)
 {
     return g / core->lanes;
 }
 
-/* offset in force after the pilot at g, or 0 before the first pilot */
-static int offset_after(const struct trg_core *core, const struct trg_word *word, int64_t g, int p)
-{
-    if (g < word->seg_first * core->lanes)
-        return 0;
-    return trg_sym_at(core, g)->k_after[p];
-}
-
-/* TRG_SLIP_TRACE in the environment prints every pilot decision of the
- * bit-true model */
+/* TRG_SLIP_TRACE in the environment prints the reference of every pilot
+ * symbol of the bit-true model */
 static int tracing(void)
 {
     static int state = -1;
@@ -27,11 +22,9 @@ static int tracing(void)
     return state;
 }
 
-/* quarter-turn unwrap and pilot candidates of a blind-mode word, called in
- * stream order */
+/* quarter-turn unwrap of a blind-mode word, called in stream order */
 void trg_slip_unwrap(struct trg_core *core, int64_t index)
 {
-    static const int quadrant[4] = {0, 1, 3, 2};
     const struct trg_word *word = trg_word_at(core, index);
     const struct trg_cfg *cfg = &word->cfg;
 
@@ -43,138 +36,113 @@ void trg_slip_unwrap(struct trg_core *core, int64_t index)
             int f = sym->fine[p] - 16;
             if (word->restart && i == 0) {
                 core->unwrap[p] = 0;
-                sym->step[p] = 0;
             } else {
                 int delta = f - core->prev_fine[p];
-                int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
-                core->unwrap[p] += turn;
-                sym->step[p] = delta + 32 * turn;
+                core->unwrap[p] += delta > 16 ? -1 : delta < -16 ? 1 : 0;
             }
             core->prev_fine[p] = f;
             sym->u[p] = core->unwrap[p];
-            if (sym->pilot) {
-                sym->cand[p] = ((sym->qv[p] - quadrant[sym->code[p] & 3] - sym->u[p]) % 4 + 4) % 4;
-                sym->floor_ok[p] = sym->mag[p] >= cfg->floor;
-            }
         }
     }
 }
 
-/* largest unwrapped step of the segment that ends at pilot g, the earliest
- * on a tie */
-static int64_t largest_step(const struct trg_core *core, int64_t first, int64_t g, int p,
-                            int *size)
+static double wrap(const struct trg_core *core, double value)
 {
-    int64_t location = first;
-
-    *size = -1;
-    for (int64_t n = first; n <= g; n++) {
-        int magnitude = abs(trg_sym_at(core, n)->step[p]);
-        if (magnitude > *size) {
-            *size = magnitude;
-            location = n;
-        }
-    }
-    return location;
+    return trg_q_wrap(core, value);
 }
 
-static void decide_pilot(struct trg_core *core, struct trg_word *word, int64_t g, int next_seen)
+/* pilot at g seen from word w: 1 available, 0 not, -1 not known yet */
+static int available(const struct trg_core *core, int64_t w, int64_t g, int p)
 {
+    const struct trg_word *from = trg_word_at(core, w);
+
+    if (g < from->seg_first * core->lanes)
+        return 0;
+    int seen = trg_sees(core, w, word_of(core, g));
+    if (seen <= 0)
+        return seen;
+    /* a word is framed, and its cut flag settled, before its pilot products
+     * are formed */
+    if (word_of(core, g) >= core->next_ready)
+        return -1;
+    const struct trg_sym *sym = trg_sym_at(core, g);
+    return sym->mag[p] >= trg_word_at(core, word_of(core, g))->cfg.floor;
+}
+
+/* a pilot that lies more than pi/4 from both its neighbours is left out */
+static int usable(const struct trg_core *core, int64_t w, int64_t g, int spacing, int p)
+{
+    int self = available(core, w, g, p);
+    if (self <= 0)
+        return self;
+    int before = available(core, w, g - spacing, p);
+    int after = available(core, w, g + spacing, p);
+    if (before < 0 || after < 0)
+        return -1;
+    if (!before || !after)
+        return 1;
+    double phase = trg_sym_at(core, g)->phase[p];
+    double left = fabs(wrap(core, phase - trg_sym_at(core, g - spacing)->phase[p]));
+    double right = fabs(wrap(core, phase - trg_sym_at(core, g + spacing)->phase[p]));
+    return !(left > HALF_QUARTER && right > HALF_QUARTER);
+}
+
+/* quadrant of symbol g of word w: the quarter turn that brings its fine angle
+ * nearest to the pilot phase of its segment. Returns -1 while a pilot it
+ * needs is not known. */
+static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p)
+{
+    const struct trg_word *word = trg_word_at(core, w);
     const struct trg_cfg *cfg = &word->cfg;
-    struct trg_sym *sym = trg_sym_at(core, g);
-    const struct trg_sym *next = next_seen ? trg_sym_at(core, g + cfg->spacing) : 0;
+    int spacing = cfg->spacing;
     int64_t seg_start = word->seg_first * core->lanes;
+    int64_t right = g + ((cfg->offset - (g - seg_start)) % spacing + spacing) % spacing;
+    int64_t left = right - spacing;
+    const struct trg_sym *sym = trg_sym_at(core, g);
 
-    for (int p = 0; p < 2; p++) {
-        int before = core->offset_k[p];
+    int use_left = usable(core, w, left, spacing, p);
+    int use_right = usable(core, w, right, spacing, p);
+    if (use_left < 0 || use_right < 0)
+        return -1;
+    if (!use_left && !use_right)
+        return sym->u[p] & 3;
 
-        sym->k_before[p] = before;
-        sym->confirmed[p] = !next || !next->floor_ok[p] || next->cand[p] == sym->cand[p];
-        sym->accepted[p] = sym->floor_ok[p] && sym->cand[p] != before;
-        sym->location[p] = g;
-        sym->rule[p] = 0;
-
-        int64_t first = g - cfg->spacing + 1;
-        if (first < seg_start)
-            first = seg_start;
-        int size;
-        int64_t step_at = largest_step(core, first, g, p, &size);
-        if (sym->accepted[p]) {
-            /* a single wrong pilot is taken back whole, a confirmed slip
-             * goes to its step, and any other ends at the pilot */
-            if (core->unconfirmed[p] && sym->cand[p] == core->unconfirmed_from[p] && size < 8) {
-                sym->rule[p] = 1;
-                sym->location[p] = first;
-            } else if (sym->confirmed[p]) {
-                sym->rule[p] = 2;
-                sym->location[p] = step_at;
-            } else {
-                sym->rule[p] = 3;
-            }
-            core->offset_k[p] = sym->cand[p];
-
-            uint32_t corrected = 0;
-            for (int64_t n = sym->location[p]; n <= g; n++)
-                if (trg_sees(core, word_of(core, n), word->index) == 1)
-                    corrected++;
-            word->slip_flags |= 1 << p;
-            word->slip_events[p]++;
-            word->corrected[p] += corrected;
-        }
-        if (sym->floor_ok[p]) {
-            core->unconfirmed[p] = sym->accepted[p] && !sym->confirmed[p];
-            core->unconfirmed_from[p] = before;
-        }
-        sym->k_after[p] = core->offset_k[p];
-        if (tracing() && !core->exact)
-            printf("SLIP pilot %lld pol %d fine %d count %d quadrant %d code %d candidate %d "
-                   "magnitude %.0f floor %d next %d before %d confirmed %d accepted %d largest %d "
-                   "rule %d location %lld\n",
-                   (long long)g, p, sym->fine[p], sym->u[p], sym->qv[p], sym->code[p], sym->cand[p],
-                   sym->mag[p], sym->floor_ok[p], next && next->floor_ok[p] ? next->cand[p] : -1,
-                   before, sym->confirmed[p], sym->accepted[p], size, sym->rule[p],
-                   (long long)sym->location[p]);
+    double reference;
+    if (use_left && use_right) {
+        double a = trg_sym_at(core, left)->phase[p];
+        double b = trg_sym_at(core, right)->phase[p];
+        double step = wrap(core, b - a);
+        double half = core->exact ? step / 2 : (double)trg_sra((int64_t)step, 1);
+        reference = a + half;
+    } else {
+        reference = trg_sym_at(core, use_left ? left : right)->phase[p];
     }
+    double x = reference - 32.0 * (sym->fine[p] - 16) + HALF_QUARTER;
+    x -= 4096.0 * floor(x / 4096.0);
+    int q = (int)floor(x / 1024.0) & 3;
+    if (tracing() && !core->exact && sym->pilot)
+        printf("SLIP pilot %lld pol %d from word %lld phase %.0f fine %d left %d right %d "
+               "reference %.0f quadrant %d\n",
+               (long long)g, p, (long long)w, sym->phase[p], sym->fine[p], use_left, use_right,
+               reference, q);
+    return q;
 }
 
-/* pilot decisions run in stream order, each once the next pilot is known to
- * be visible or not from the pilot's word. */
-int trg_slip_decide(struct trg_core *core)
+/* quadrant of a pilot symbol from its own word, for the lock stage */
+int trg_slip_pilot(const struct trg_core *core, int64_t g, int p)
 {
-    int progress = 0;
-
-    while (core->next_decision < core->next_fine) {
-        int64_t index = core->next_decision;
-        struct trg_word *word = trg_word_at(core, index);
-        const struct trg_cfg *cfg = &word->cfg;
-        int blind = word->framed && cfg->est_mode == 2;
-
-        if (blind && word->restart && core->next_decision_lane == 0)
-            for (int p = 0; p < 2; p++)
-                core->offset_k[p] = core->unconfirmed[p] = 0;
-        for (; blind && core->next_decision_lane < core->lanes; core->next_decision_lane++) {
-            int64_t g = index * core->lanes + core->next_decision_lane;
-            if (!trg_sym_at(core, g)->pilot)
-                continue;
-            int64_t next_word = word_of(core, g + cfg->spacing);
-            int seen = trg_sees(core, index, next_word);
-            if (seen < 0 || (seen && next_word >= core->next_fine))
-                return progress;
-            decide_pilot(core, word, g, seen);
-            progress = 1;
-        }
-        core->next_decision_lane = 0;
-        core->next_decision++;
-        progress = 1;
-    }
-    return progress;
+    return quadrant(core, word_of(core, g), g, p);
 }
 
+/* every symbol of a blind-mode word takes its quadrant, and every pilot
+ * whose offset from the unwrap differs from that of the pilot before counts
+ * a slip, called in stream order */
 int trg_slip_word(struct trg_core *core, int64_t index)
 {
-    const struct trg_word *word = trg_word_at(core, index);
+    struct trg_word *word = trg_word_at(core, index);
     const struct trg_cfg *cfg = &word->cfg;
     int lanes = core->lanes;
+    int quads[TRG_MAX_LANES][2];
 
     if (!(word->framed && cfg->est_mode == 2)) {
         for (int i = 0; i < lanes; i++) {
@@ -184,34 +152,41 @@ int trg_slip_word(struct trg_core *core, int64_t index)
         return 1;
     }
 
-    /* check that every pilot this word needs is decided */
-    int64_t last = index * lanes + lanes - 1;
-    int64_t seg_start = word->seg_first * lanes;
-    int64_t pos = last - seg_start;
-    int64_t last_pilot = last + ((cfg->offset - pos) % cfg->spacing + cfg->spacing) % cfg->spacing;
-    int seen = trg_sees(core, index, word_of(core, last_pilot));
-    if (seen < 0)
-        return 0;
-    int64_t needed = seen ? last_pilot : last_pilot - cfg->spacing;
-    int64_t done = core->next_decision * lanes + core->next_decision_lane;
-    if (needed >= done)
-        return 0;
+    for (int i = 0; i < lanes; i++)
+        for (int p = 0; p < 2; p++) {
+            quads[i][p] = quadrant(core, index, index * lanes + i, p);
+            if (quads[i][p] < 0)
+                return 0;
+        }
 
+    if (word->restart)
+        core->offset_k[0] = core->offset_k[1] = 0;
+    int64_t seg_start = word->seg_first * lanes;
     for (int i = 0; i < lanes; i++) {
         int64_t g = index * lanes + i;
         struct trg_sym *sym = trg_sym_at(core, g);
-        int64_t offset = ((cfg->offset - (g - seg_start)) % cfg->spacing + cfg->spacing) % cfg->spacing;
-        int64_t pilot = g + offset;
-        int visible = trg_sees(core, index, word_of(core, pilot)) == 1;
         for (int p = 0; p < 2; p++) {
-            int k;
-            if (visible) {
-                const struct trg_sym *at = trg_sym_at(core, pilot);
-                k = (at->accepted[p] && g >= at->location[p]) ? at->k_after[p] : at->k_before[p];
-            } else {
-                k = offset_after(core, word, pilot - cfg->spacing, p);
+            sym->quad[p] = quads[i][p];
+            int offset = (sym->quad[p] - sym->u[p]) & 3;
+            if (!sym->pilot || offset == core->offset_k[p])
+                continue;
+
+            /* corrected symbols are those of the segment that took the new
+             * offset and see the pilot */
+            int64_t first = g - cfg->spacing + 1;
+            if (first < seg_start)
+                first = seg_start;
+            uint32_t corrected = 0;
+            for (int64_t n = first; n <= g; n++) {
+                const struct trg_sym *at = trg_sym_at(core, n);
+                if (((at->quad[p] - at->u[p]) & 3) == offset &&
+                    trg_sees(core, word_of(core, n), index) == 1)
+                    corrected++;
             }
-            sym->quad[p] = (sym->u[p] + k) & 3;
+            word->slip_flags |= 1 << p;
+            word->slip_events[p]++;
+            word->corrected[p] += corrected;
+            core->offset_k[p] = offset;
         }
     }
     return 1;
