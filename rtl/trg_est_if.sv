@@ -13,6 +13,8 @@ interface trg_est_if
   // estimate position relative to lane 0 of the word
   logic      [NSLOT-1:0][9:0]            est_pos;
   logic      [1:0][NSLOT-1:0][MAG_W-1:0] pmag;
+  // phase of pilot k of the word alone, 0 in slots without a pilot
+  logic      [1:0][NSLOT-1:0][PH_W-1:0]  pphase;
   // slope error at the slope stage
   logic                                  slope_valid;
   logic      [SEQ_W-1:0]                 slope_seq;
@@ -26,6 +28,7 @@ interface trg_est_if
       output psi,
       output est_pos,
       output pmag,
+      output pphase,
       output slope_valid,
       output slope_seq,
       output slope_cfg,
@@ -39,6 +42,14 @@ interface trg_est_if
       input psi,
       input est_pos,
       input pmag
+  );
+
+  modport slip(
+      input valid,
+      input seq,
+      input est_valid,
+      input pmag,
+      input pphase
   );
 
   modport fo(

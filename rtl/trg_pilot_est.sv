@@ -216,10 +216,33 @@ module trg_pilot_est
     end
   end
 
+  // single-pilot products for the pilot phase, joint with polarization averaging
+  joint_t single_i[NPOL][NSLOT];
+  joint_t single_q[NPOL][NSLOT];
+
+  always_comb begin
+    for (int k = 0; k < NSLOT; k++) begin
+      for (int p = 0; p < NPOL; p++) begin
+        if (!live_prod[k]) begin
+          single_i[p][k] = '0;
+          single_q[p][k] = '0;
+        end else if (meta_prod.cfg.pol_avg) begin
+          single_i[p][k] = JOINT_W'(prod_i[0][k]) + JOINT_W'(prod_i[1][k]);
+          single_q[p][k] = JOINT_W'(prod_q[0][k]) + JOINT_W'(prod_q[1][k]);
+        end else begin
+          single_i[p][k] = JOINT_W'(prod_i[p][k]);
+          single_q[p][k] = JOINT_W'(prod_q[p][k]);
+        end
+      end
+    end
+  end
+
   logic        [NSLOT-1:0]                       est_valid_pair;
   logic        [NSLOT-1:0]                       est_valid_est;
   logic signed [VEC_W-1:0]                       vec_i          [NPOL][NSLOT];
   logic signed [VEC_W-1:0]                       vec_q          [NPOL][NSLOT];
+  logic signed [VEC_W-1:0]                       single_vec_i   [NPOL][NSLOT];
+  logic signed [VEC_W-1:0]                       single_vec_q   [NPOL][NSLOT];
   logic        [ NPOL-1:0][NSLOT-1:0][MAG_W-1:0] mag_pair;
   logic        [ NPOL-1:0][NSLOT-1:0][MAG_W-1:0] mag_est;
 
@@ -229,6 +252,8 @@ module trg_pilot_est
       for (int k = 0; k < NSLOT; k++) begin
         vec_i[p][k]    <= sum_i[p][k][JOINT_W-1:VEC_SHIFT];
         vec_q[p][k]    <= sum_q[p][k][JOINT_W-1:VEC_SHIFT];
+        single_vec_i[p][k]   <= single_i[p][k][JOINT_W-1:VEC_SHIFT];
+        single_vec_q[p][k]   <= single_q[p][k][JOINT_W-1:VEC_SHIFT];
         mag_pair[p][k] <= mag[p][k];
       end
     end
@@ -252,8 +277,9 @@ module trg_pilot_est
       .dout(mag_est)
   );
 
-  // phase extraction
+  // phase extraction of the pair sums and of the single pilots
   logic [NPOL-1:0][NSLOT-1:0][PH_W-1:0] psi_est;
+  logic [NPOL-1:0][NSLOT-1:0][PH_W-1:0] pphase_est;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol_phase
     for (genvar k = 0; k < NSLOT; k++) begin : g_slot_phase
@@ -262,6 +288,13 @@ module trg_pilot_est
           .x_in (vec_i[p][k]),
           .y_in (vec_q[p][k]),
           .phase(psi_est[p][k])
+      );
+
+      trg_cordic u_pilot_cordic (
+          .clk  (clk),
+          .x_in (single_vec_i[p][k]),
+          .y_in (single_vec_q[p][k]),
+          .phase(pphase_est[p][k])
       );
     end
   end
@@ -277,6 +310,7 @@ module trg_pilot_est
   assign est.psi = psi_est;
   assign est.est_pos = pos_est;
   assign est.pmag = mag_est;
+  assign est.pphase = pphase_est;
 
   // unwrap and slope error
   logic                    slope_valid;

@@ -4,7 +4,7 @@ module trg_pilot_est_flat
 #(
     parameter  int LANES = 256,
     localparam int IN_W  = pilot_bits(LANES),
-    localparam int OUT_W = est_bits(LANES) + SLOPE_BITS
+    localparam int OUT_W = est_bits(LANES) + 2 * nslot(LANES) * PH_W + SLOPE_BITS
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -52,6 +52,7 @@ module trg_pilot_est_flat
       est.psi,
       est.est_pos,
       est.pmag,
+      est.pphase,
       est.slope_valid,
       est.slope_seq,
       est.slope_cfg,
