@@ -14,7 +14,10 @@ bind trg_pilot_est trg_pilot_est_sva #(
     .*,
     .slot_word_valid(pilots.valid),
     .est_word_valid (est.valid),
-    .est_valid      (est.est_valid)
+    .est_valid      (est.est_valid),
+    .prod_live      (live_prod),
+    .prod_pol_avg   (meta_prod.cfg.pol_avg),
+    .pphase         (est.pphase)
 );
 
 bind trg_fo_track trg_fo_track_sva #(
