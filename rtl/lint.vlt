@@ -6,5 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/trg_tables_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trg_stat_if.sv" -match "*pow_cfg*"
 // a window needs its group index only within a 64-symbol block, so it reads the two low bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trg_bps_window.sv" -match "*'index'*"
-// no unit reads the pilot phase yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/trg_est_if.sv" -match "*'pphase'*"

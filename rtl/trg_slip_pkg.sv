@@ -1,51 +1,30 @@
 package trg_slip_pkg;
 
-  // unwrapped step and lane index, sized for the largest lane count
-  localparam int STEP_W = trg_pkg::IDX_W + 1;
-  localparam int LANE_W = 8;
+  // a quadrant needs the reference down to pi/64, the step of the fine index
+  localparam int REF_W = trg_pkg::PH_W - 5;
 
-  // symbols corrected by one slip
+  // symbols of one segment, and the corrected symbols of one word
   localparam int COUNT_W = 8;
+  localparam int CORR_W = 10;
 
-  // a segment with a step of pi/8 or more is never taken back whole
-  localparam int STEP_STEEP = 8;
-
-  // a segment runs from the lane after a pilot up to and including the next pilot
-  typedef struct packed {
-    logic              head;
-    logic [STEP_W-1:0] value;
-    logic [LANE_W-1:0] index;
-  } peak_t;
+  // a pilot is left out when it lies more than pi/4 from both neighbours
+  localparam int FAR_PHASE = 512;
 
   typedef struct packed {
-    logic              ends;
-    logic [STEP_W-1:0] value;
-  } tail_t;
+    logic                     avail;
+    logic [trg_pkg::PH_W-1:0] phase;
+  } pilot_t;
 
-  // the earlier operand wins a tie, so the index is the earliest largest step
-  function automatic peak_t peak_join(peak_t early, peak_t late);
-    peak_t joined;
-    joined.head = early.head | late.head;
-    if (late.head || late.value > early.value) begin
-      joined.value = late.value;
-      joined.index = late.index;
-    end else begin
-      joined.value = early.value;
-      joined.index = early.index;
-    end
-    return joined;
+  function automatic logic far(logic [trg_pkg::PH_W-1:0] a, logic [trg_pkg::PH_W-1:0] b);
+    logic [trg_pkg::PH_W-1:0] diff;
+    diff = a - b;
+    return (diff > trg_pkg::PH_W'(FAR_PHASE)) && (diff < trg_pkg::PH_W'(4096 - FAR_PHASE));
   endfunction
 
-  function automatic tail_t tail_join(tail_t early, tail_t late);
-    tail_t joined;
-    joined.ends  = early.ends | late.ends;
-    joined.value = (early.ends || early.value >= late.value) ? early.value : late.value;
-    return joined;
-  endfunction
-
-  // pilot code {b1, b0} to its quadrant
-  function automatic logic [1:0] code_quadrant(logic [1:0] code);
-    return {code[1], code[1] ^ code[0]};
+  // quarter turn that brings the fine angle nearest to the reference: the top two bits of
+  // reference + 32 - idx, with the borrow of the low bits
+  function automatic logic [1:0] nearest(logic [REF_W-1:0] reference, logic [4:0] idx);
+    return reference[REF_W-1-:2] + 2'd1 - 2'(reference[4:0] < idx);
   endfunction
 
 endpackage

@@ -1,39 +1,64 @@
-module trg_slip_quad #(
-    parameter int GROUP = 16,
-    parameter int POS_W = 4
+module trg_slip_quad
+  import trg_pkg::*;
+  import trg_slip_pkg::*;
+#(
+    parameter  int GROUP = 16,
+    parameter  int POS_W = 4,
+    localparam int BIN_W = $clog2(GROUP + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  blind,
-    input  logic                  early,
-    input  logic                  first,
-    input  logic                  has_pilot,
-    input  logic [POS_W-1:0]      pilot_pos,
-    input  logic [GROUP-1:0][1:0] turn_sum,
-    input  logic [GROUP-1:0]      after,
-    input  logic [      1:0]      before_here,
-    input  logic [      1:0]      after_here,
-    input  logic [      1:0]      before_next,
-    input  logic [      1:0]      after_next,
-    input  logic                  point_here,
-    input  logic                  point_next,
-    output logic [GROUP-1:0][1:0] quad
+    input  logic                        clk,
+    input  logic                        has_pilot,
+    input  logic [POS_W-1:0]            pilot_pos,
+    input  logic [GROUP-1:0][IDX_W-1:0] idx,
+    input  logic [REF_W-1:0]            reference_here,
+    input  logic [REF_W-1:0]            reference_next,
+    input  logic                        none_here,
+    input  logic                        none_next,
+    input  logic                        blind,
+    input  logic [GROUP-1:0][      1:0] turn_sum,
+    output logic [GROUP-1:0][      1:0] quad,
+    output logic [      3:0][BIN_W-1:0] bins_here,
+    output logic [      3:0][BIN_W-1:0] bins_past
 );
   logic [GROUP-1:0]      past;
-  logic [GROUP-1:0]      late;
+  logic [GROUP-1:0][1:0] near_next;
+  logic [GROUP-1:0]      none_next_lane;
+  logic [GROUP-1:0][1:0] near;
+  logic [GROUP-1:0]      none;
+  logic [GROUP-1:0]      past_held;
   logic [GROUP-1:0][1:0] offset;
   logic [GROUP-1:0][1:0] quad_next;
 
-  // Lanes past the group's pilot belong to the next pilot. A slip located at its pilot turns
-  // that lane alone.
+  // lanes past the group's pilot belong to the next pilot
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
-      if (past[lane]) late[lane] = after[lane] & ~point_next;
-      else if (point_here) late[lane] = has_pilot & (POS_W'(lane) == pilot_pos);
-      else late[lane] = after[lane] | (first & early);
-      if (past[lane]) offset[lane] = late[lane] ? after_next : before_next;
-      else offset[lane] = late[lane] ? after_here : before_here;
+      near_next[lane] = nearest(past[lane] ? reference_next : reference_here, idx[lane]);
+      none_next_lane[lane] = past[lane] ? none_next : none_here;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    near <= near_next;
+    none <= none_next_lane;
+    past_held <= past;
+  end
+
+  // quadrant, and the offset from the count for the corrected symbols
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      offset[lane] = none[lane] ? 2'd0 : near[lane] - turn_sum[lane];
       quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
+    end
+    for (int value = 0; value < 4; value++) begin
+      bins_here[value] = '0;
+      bins_past[value] = '0;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        if (offset[lane] == 2'(value)) begin
+          if (past_held[lane]) bins_past[value] += BIN_W'(1);
+          else bins_here[value] += BIN_W'(1);
+        end
+      end
     end
   end
 

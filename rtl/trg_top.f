@@ -36,11 +36,8 @@ rtl/trg_pilot_est_slope.sv
 rtl/trg_sincos.sv
 rtl/trg_slip_pkg.sv
 rtl/trg_slip_step.sv
-rtl/trg_slip_front.sv
-rtl/trg_slip_scan.sv
 rtl/trg_slip_carry.sv
 rtl/trg_slip_pilot.sv
-rtl/trg_slip_open.sv
 rtl/trg_slip_decide.sv
 rtl/trg_slip_quad.sv
 rtl/trg_slip.sv

@@ -120,6 +120,7 @@ module trg_top
       .clk  (clk),
       .rst_n(rst_n),
       .word (fine_word.snk),
+      .est  (est_bus.slip),
       .fine (fine_bus.snk),
       .quad (quad_bus.src),
       .stat (stat_bus.slip)

@@ -59,6 +59,7 @@ struct unit {
     double noise;
     int fine[2];
     int quarter[2];
+    int last_phase[2];
     int sweep_lane;
     int slip_due[2];
     int force_gap;
@@ -70,6 +71,7 @@ struct unit {
     int64_t reset_index;
     int64_t next_check;
     int64_t seg_first;
+    int offset_k[2];
     int64_t model_position;
     int model_framed;
 
@@ -382,7 +384,7 @@ static void slot_slips(struct unit *u, const int *pilot_lane, char *slip_at)
  * trg_bps delivers it, so a jump placed on a pilot shows on the lane after. */
 static void slip_inputs(struct unit *u, int restart, const uint32_t *pilot_codes,
                         const int *pilot_lane, svBitVecVal *idx, svBitVecVal *pquad,
-                        svBitVecVal *pmag)
+                        svBitVecVal *pmag, svBitVecVal *pphase)
 {
     static const int quadrant_of_code[4] = {0, 1, 3, 2};
     int spacing = spacing_of(&u->cfg);
@@ -449,6 +451,22 @@ static void slip_inputs(struct unit *u, int restart, const uint32_t *pilot_codes
                 if (mag > 4095)
                     mag = 4095;
                 pack(pmag, (p * u->nslot + slot) * 12, 12, (uint32_t)mag);
+
+                /* pilot phase near the fine angle turned by the quarter, with noise, wrong
+                 * pilots and neighbours pi/4 apart to the unit */
+                int phase = 32 * (fine - 16) + 1024 * u->quarter[p] +
+                            (int)lround(gaussian(u) * (20 + 8 * u->noise));
+                int edge = u->test == TEST_FLOOR ? 40 : 4;
+                roll = below(u, 100);
+                if (roll < 6)
+                    phase = below(u, 4096);
+                else if (roll < 10)
+                    phase += 1024 * (1 + below(u, 3));
+                else if (roll < 10 + edge)
+                    phase = u->last_phase[p] + (below(u, 2) ? 1 : -1) * (512 + below(u, 2));
+                phase &= 4095;
+                u->last_phase[p] = phase;
+                pack(pphase, (p * u->nslot + slot) * 12, 12, (uint32_t)phase);
             }
         }
     }
@@ -501,7 +519,7 @@ void trg_unit_drive(void *handle, int *rst_n, int *valid, int *sof, int *framed,
                     int *cut_after, int *seq, int *fmt, int *est, int *spacing, int *offset,
                     int *pol_avg, int *phases16, int *sliding, int *window, int *joint, int *floor_value,
                     svBitVecVal *sym, svBitVecVal *pilot, svBitVecVal *pval, svBitVecVal *pmag,
-                    svBitVecVal *idx, svBitVecVal *pquad)
+                    svBitVecVal *pphase, svBitVecVal *idx, svBitVecVal *pquad)
 {
     struct unit *u = (struct unit *)handle;
     struct plan now = u->next;
@@ -517,8 +535,10 @@ void trg_unit_drive(void *handle, int *rst_n, int *valid, int *sof, int *framed,
         pilot[k] = 0;
     pval[0] = (uint32_t)next_random(u);
     pquad[0] = (uint32_t)next_random(u);
-    for (int k = 0; k < 6; k++)
+    for (int k = 0; k < 6; k++) {
         pmag[k] = (uint32_t)next_random(u);
+        pphase[k] = (uint32_t)next_random(u);
+    }
 
     *rst_n = !now.reset;
     if (now.reset) {
@@ -564,7 +584,7 @@ void trg_unit_drive(void *handle, int *rst_n, int *valid, int *sof, int *framed,
         if (u->kind == UNIT_BPS)
             bps_symbols(u, codes, pilot_lane, sym);
         else
-            slip_inputs(u, now.restart, codes, pilot_lane, idx, pquad, pmag);
+            slip_inputs(u, now.restart, codes, pilot_lane, idx, pquad, pmag, pphase);
     }
     *sof = now.valid ? now.sof : below(u, 2);
     *framed = now.valid ? u->framed : below(u, 2);
@@ -606,7 +626,7 @@ static void model_word(struct unit *u, int sof, int framed, int restart, int cut
                        int est, int spacing, int offset, int pol_avg, int phases16, int sliding,
                        int window, int joint, int floor_value, const svBitVecVal *sym,
                        const svBitVecVal *pilot, const svBitVecVal *pval, const svBitVecVal *pmag,
-                       const svBitVecVal *idx, const svBitVecVal *pquad)
+                       const svBitVecVal *pphase, const svBitVecVal *idx, const svBitVecVal *pquad)
 {
     struct trg_core *core = u->core;
     int64_t index = core->next_index;
@@ -653,6 +673,7 @@ static void model_word(struct unit *u, int sof, int framed, int restart, int cut
             for (int p = 0; p < 2; p++) {
                 s->code[p] = (uint8_t)unpack(pval, (p * u->nslot + slot) * 2, 2);
                 s->mag[p] = unpack(pmag, (p * u->nslot + slot) * 12, 12);
+                s->phase[p] = unpack(pphase, (p * u->nslot + slot) * 12, 12);
                 s->qv[p] = (int)unpack(pquad, (p * u->nslot + slot) * 2, 2);
             }
             slot++;
@@ -742,20 +763,16 @@ static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, in
 {
     struct trg_core *core = u->core;
 
-    for (;;) {
-        int progress = trg_slip_decide(core);
-        while (core->next_quad <= index && trg_slip_word(core, core->next_quad)) {
-            core->next_quad++;
-            progress = 1;
-        }
-        if (!progress)
-            break;
-    }
+    while (core->next_quad <= index && trg_slip_word(core, core->next_quad))
+        core->next_quad++;
     if (core->next_quad <= index)
         return 0;
 
     const struct trg_word *word = trg_word_at(core, index);
+    int blind = word->framed && word->cfg.est_mode == 2;
     int slot = 0;
+    if (word->restart)
+        u->offset_k[0] = u->offset_k[1] = 0;
     for (int i = 0; i < u->lanes; i++) {
         const struct trg_sym *s = trg_sym_at(core, index * u->lanes + i);
         for (int p = 0; p < 2; p++) {
@@ -763,8 +780,11 @@ static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, in
             if (got != s->quad[p])
                 mismatch(u, "quadrant", index, p, i, s->quad[p], got);
             u->turned += s->quad[p] != 0;
-            if (s->pilot && slot > 0)
-                u->late_slips += s->accepted[p];
+            if (blind && s->pilot) {
+                int offset = (s->quad[p] - s->u[p]) & 3;
+                u->late_slips += slot > 0 && offset != u->offset_k[p];
+                u->offset_k[p] = offset;
+            }
         }
         if (s->pilot) {
             u->pilots_checked++;
@@ -804,8 +824,8 @@ int trg_unit_sample(void *handle, int rst_n, int valid, int sof, int framed, int
                     int cut_after, int fmt, int est, int spacing, int offset, int pol_avg,
                     int phases16, int sliding, int window, int joint, int floor_value,
                     const svBitVecVal *sym, const svBitVecVal *pilot, const svBitVecVal *pval,
-                    const svBitVecVal *pmag, const svBitVecVal *idx, const svBitVecVal *pquad,
-                    int out_valid, const svBitVecVal *out_idx, const svBitVecVal *out_pquad,
+                    const svBitVecVal *pmag, const svBitVecVal *pphase, const svBitVecVal *idx,
+                    const svBitVecVal *pquad, int out_valid, const svBitVecVal *out_idx, const svBitVecVal *out_pquad,
                     int out_slip, int event_valid, int event_seq, const svBitVecVal *counts)
 {
     struct unit *u = (struct unit *)handle;
@@ -841,7 +861,7 @@ int trg_unit_sample(void *handle, int rst_n, int valid, int sof, int framed, int
     } else if (valid) {
         u->pipe[0] = u->core->next_index;
         model_word(u, sof, framed, restart, cut_after, fmt, est, spacing, offset, pol_avg, phases16,
-                   sliding, window, joint, floor_value, sym, pilot, pval, pmag, idx, pquad);
+                   sliding, window, joint, floor_value, sym, pilot, pval, pmag, pphase, idx, pquad);
     }
     return status || u->mismatches != 0;
 }

@@ -18,13 +18,13 @@ package trg_unit_pkg;
     output int spacing, output int offset, output int pol_avg, output int phases16,
     output int sliding, output int window, output int joint, output int floor_value,
     output sym_t sym, output pilot_t pilot, output pval_t pval, output pmag_t pmag,
-    output idx_t idx, output pval_t pquad);
+    output pmag_t pphase, output idx_t idx, output pval_t pquad);
 
   import "DPI-C" function int trg_unit_sample(
     chandle unit, int rst_n, int valid, int sof, int framed, int restart, int cut_after, int fmt,
     int est, int spacing, int offset, int pol_avg, int phases16, int sliding, int window, int joint,
     int floor_value, input sym_t sym, input pilot_t pilot, input pval_t pval, input pmag_t pmag,
-    input idx_t idx, input pval_t pquad, int out_valid, input idx_t out_idx, input pval_t out_pquad,
+    input pmag_t pphase, input idx_t idx, input pval_t pquad, int out_valid, input idx_t out_idx, input pval_t out_pquad,
     int out_slip, int event_valid, int event_seq, input counts_t counts);
 
   import "DPI-C" function int trg_unit_finish(chandle unit, int need_combos);

@@ -51,7 +51,8 @@ module tb_bps;
       .rst_n(rst_n),
       .word (coarse),
       .idx  (),
-      .pquad()
+      .pquad(),
+      .pphase()
   );
 
   function automatic word_t input_word();
@@ -112,7 +113,7 @@ module tb_bps;
                         int'(w.restart), int'(w.cut_after), int'(w.cfg.fmt), int'(w.cfg.est),
                         int'(w.cfg.spacing), int'(w.cfg.offset), int'(w.cfg.pol_avg),
                         int'(w.cfg.phases16), int'(w.cfg.sliding), int'(w.cfg.window),
-                        int'(w.cfg.joint), int'(w.cfg.floor), sym, pilot, pval, pmag, '0, pquad,
+                        int'(w.cfg.joint), int'(w.cfg.floor), sym, pilot, pval, pmag, '0, '0, pquad,
                         int'(word_out.valid === 1'b1), out_idx, out_pquad, 0, 0, 0, '0) != 0)
       driver.failures++;
 

@@ -11,6 +11,7 @@ module tb_slip;
   logic rst_n;
 
   trg_word_if #(.LANES(LANES), .W(CSYM_W)) word ();
+  trg_est_if #(.LANES(LANES)) est ();
   trg_fine_if #(.LANES(LANES)) fine ();
   trg_quad_if #(.LANES(LANES)) quad ();
   trg_stat_if stat ();
@@ -21,6 +22,7 @@ module tb_slip;
       .clk  (clk),
       .rst_n(rst_n),
       .word (word),
+      .est  (est),
       .fine (fine),
       .quad (quad),
       .stat (stat)
@@ -32,14 +34,22 @@ module tb_slip;
       .LANES(LANES),
       .KIND (1),
       .NAME ("slip"),
-      .DELAY(DELAY)
+      .DELAY(DELAY),
+      .LEAD (st_fine(LANES) - ST_EST)
   ) driver (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .word (word),
-      .idx  (fine.idx),
-      .pquad(fine.pquad)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .word  (word),
+      .idx   (fine.idx),
+      .pquad (fine.pquad),
+      .pphase(est.pphase)
   );
+
+  // estimate fields that the unit does not read
+  assign est.valid = 1'b0;
+  assign est.seq = '0;
+  assign est.est_valid = '0;
+  assign est.pmag = '0;
 
   task automatic sample();
     bit valid = word.valid && rst_n;
@@ -47,12 +57,14 @@ module tb_slip;
     pval_t pval = '0;
     pval_t pquad = '0;
     pmag_t pmag = '0;
+    pmag_t pphase = '0;
     idx_t idx = '0;
     idx_t out_quad = '0;
     counts_t counts;
     pilot[LANES-1:0] = word.pilot;
     pval[2*NSLOT*2-1:0] = word.pval;
     pmag[2*NSLOT*MAG_W-1:0] = word.pmag;
+    pphase[2*NSLOT*PH_W-1:0] = driver.word_pphase;
     idx[2*LANES*IDX_W-1:0] = fine.idx;
     pquad[2*NSLOT*2-1:0] = fine.pquad;
     out_quad[2*LANES*2-1:0] = quad.quad;
@@ -64,7 +76,7 @@ module tb_slip;
                         int'(word.cfg.est), int'(word.cfg.spacing), int'(word.cfg.offset),
                         int'(word.cfg.pol_avg), int'(word.cfg.phases16), int'(word.cfg.sliding),
                         int'(word.cfg.window), int'(word.cfg.joint), int'(word.cfg.floor), '0, pilot,
-                        pval, pmag, idx, pquad, int'(in_flight[DELAY-1]), out_quad, '0,
+                        pval, pmag, pphase, idx, pquad, int'(in_flight[DELAY-1]), out_quad, '0,
                         int'(quad.slip), int'(stat.slip_valid === 1'b1), int'(stat.slip_seq),
                         counts) != 0)
       driver.failures++;
