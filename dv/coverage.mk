@@ -15,8 +15,7 @@ COVERAGE_CONSTANT = \
 	trg_ingress_lfsr:lfsr_step trg_ingress_lfsr:jump_matrix trg_ingress_lfsr:output_rows \
 	trg_lfsr_jump:jump_steps \
 	trg_pilot_est_slope:steps_per_word trg_pilot_est_slope:cover_table \
-	trg_pilot_est_slope:last_table trg_pilot_est_slope:shift_table \
-	trg_slip_decide:later_slot trg_slip_decide:later_entry
+	trg_pilot_est_slope:last_table trg_pilot_est_slope:shift_table
 
 .PHONY: coverage
 
