@@ -609,6 +609,19 @@ are in 4096ths of a turn, and the segment of pilot j is the symbols after
 pilot j - 1 up to and including pilot j, or from the first symbol of the
 restart segment for its first pilot.
 
+Quarter-turn unwrap. Per polarization, with f(n) = a(n) - 16 the fine angle
+in pi/64 steps, the count u starts at 0 on the first symbol of a restart
+segment and, for every later symbol, changes by::
+
+    delta = f(n) - f(n - 1)
+    u(n)  = u(n - 1) - 1   if delta > 16
+    u(n)  = u(n - 1) + 1   if delta < -16
+    u(n)  = u(n - 1)       otherwise
+
+The unwrapped step is s(n) = delta + 32 * (u(n) - u(n - 1)), and s = 0 for the
+first symbol of a restart segment. The largest step of a segment is its symbol
+with the largest ``|s(n)|``, the earliest on a tie.
+
 Pilot phase. Pilot j has the phase A_j of its product z_p(j) (see Pilot
 estimate), taken with the phase extraction of the pilot estimate. With
 polarization averaging on, both polarizations use the phase of
@@ -626,48 +639,47 @@ Every other available pilot is usable. A single wrong pilot is left out this
 way, while a carrier step moves the pilots after it together and leaves them
 in.
 
-Quadrant. Symbol n of the segment of pilot j takes the reference::
+Quadrant. Symbol n of the segment of pilot j takes a reference R from the
+pilots that end the segment. With D = WRAP(A_j - A_(j-1))::
 
-    both usable:    R = (A_(j-1) + (WRAP(A_j - A_(j-1)) >>> 1)) mod 4096
-    one usable:     R = phase of that pilot
+    both usable, |D| <= 768:  R = (A_(j-1) + (D >>> 1)) mod 4096
+    both usable, |D| > 768:   R = A_(j-1) before the largest step of the
+                              segment, R = A_j from it on
+    one usable:               R = phase of that pilot
 
-and, with a(n) its fine index, the quadrant::
+The quadrant is the quarter turn that brings the fine angle of the symbol
+nearest to the reference::
 
     q(n) = ((R - 32 * (a(n) - 16) + 512) mod 4096) >> 10
 
-which is the quarter turn that brings the fine angle of the symbol nearest to
-the pilot phase. A pilot is judged at the fine index of the symbol before it,
-as in the search. When neither pilot is usable the quadrant is that of the
-unwrap alone, q(n) = u(n) mod 4 (below).
+A pilot is judged at the fine index of the symbol before it, as in the search.
+When neither pilot is usable the quadrant is that of the unwrap alone,
+q(n) = u(n) mod 4.
+
+The mean of the two pilots keeps a carrier step of up to 3pi/8 inside the
+segment right on both sides of the step. A larger difference is taken as a
+step of the carrier and placed at the largest step, as BPS sees it.
 
 A symbol uses pilots j - 2 to j + 1 only. Pilot j + 1 lies at most 2S - 1
 symbols after any symbol of the segment, so it is visible at every S and
-LANES unless a gap or restart word cuts the look-ahead first. The pilot
-symbols need the same pilots, so the lock state machine sees their quadrant
-S symbols after them at the latest.
+LANES unless a gap or restart word cuts the look-ahead first. A pilot symbol
+needs no step search, so the lock state machine sees its quadrant S symbols
+after it at the latest.
 
-Events. Per polarization, with f(n) = a(n) - 16 the fine angle in pi/64
-steps, the count u starts at 0 on the first symbol of a restart segment and,
-for every later symbol, changes by::
-
-    delta = f(n) - f(n - 1)
-    u(n)  = u(n - 1) - 1   if delta > 16
-    u(n)  = u(n - 1) + 1   if delta < -16
-    u(n)  = u(n - 1)       otherwise
-
-The offset of symbol n is K(n) = (q(n) - u(n)) mod 4, and the offset in force
-is 0 at every restart. A pilot whose offset differs from the offset in force
-counts one slip for its polarization, sets the slip flag of its word and
-becomes the offset in force. Its corrected symbols are the symbols of its
+Events. The offset of symbol n is K(n) = (q(n) - u(n)) mod 4, and the offset
+in force is 0 at every restart. A pilot whose offset differs from the offset
+in force counts one slip for its polarization, sets the slip flag of its word
+and becomes the offset in force. Its corrected symbols are the symbols of its
 segment that have its offset and whose words see the pilot.
 
-Limits. A segment is turned only where the fine angle lies more than pi/4
-from the reference, which needs a carrier step of pi/2 or more between two
-pilots, noise that takes the reference that far, or a segment without a usable
-pilot. Two neighbouring pilots that are both wrong can pass as a carrier step.
-With polarization averaging off the reference carries the noise of one pilot
-product, so at 8 dB a few segments in 10^4 can still keep a turn past a pilot.
-The verification chapter gives the counts.
+Limits. A symbol is turned only where its fine angle lies more than pi/4 from
+the reference. That takes noise that moves the reference that far, a carrier
+step between two pilots that is placed at a different step, a step of about
+3pi/8 that the mean leaves close to pi/4 on either side, or a segment without
+a usable pilot. Two neighbouring pilots that are both wrong can pass as a
+carrier step. With polarization averaging off the reference carries the noise
+of one pilot product, so at 8 dB a few segments in 10^4 can still keep a turn
+past a pilot. The verification chapter gives the counts.
 
 Final derotation
 ----------------

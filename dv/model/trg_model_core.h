@@ -97,6 +97,7 @@ struct trg_sym {
     int qv[2];
     double phase[2];
     int u[2];
+    int step[2];
     int quad[2];
     double oi[2], oq[2];
 };

@@ -5,6 +5,7 @@
 #include "trg_model_core.h"
 
 #define HALF_QUARTER 512
+#define SPLIT 768
 
 static int64_t word_of(const struct trg_core *core, int64_t g)
 {
@@ -22,7 +23,8 @@ static int tracing(void)
     return state;
 }
 
-/* quarter-turn unwrap of a blind-mode word, called in stream order */
+/* quarter-turn unwrap and unwrapped steps of a blind-mode word, called in
+ * stream order */
 void trg_slip_unwrap(struct trg_core *core, int64_t index)
 {
     const struct trg_word *word = trg_word_at(core, index);
@@ -36,9 +38,12 @@ void trg_slip_unwrap(struct trg_core *core, int64_t index)
             int f = sym->fine[p] - 16;
             if (word->restart && i == 0) {
                 core->unwrap[p] = 0;
+                sym->step[p] = 0;
             } else {
                 int delta = f - core->prev_fine[p];
-                core->unwrap[p] += delta > 16 ? -1 : delta < -16 ? 1 : 0;
+                int turn = delta > 16 ? -1 : delta < -16 ? 1 : 0;
+                core->unwrap[p] += turn;
+                sym->step[p] = delta + 32 * turn;
             }
             core->prev_fine[p] = f;
             sym->u[p] = core->unwrap[p];
@@ -87,6 +92,24 @@ static int usable(const struct trg_core *core, int64_t w, int64_t g, int spacing
     return !(left > HALF_QUARTER && right > HALF_QUARTER);
 }
 
+/* largest unwrapped step of the symbols first to last, the earliest on a
+ * tie, or -1 while the search has not reached the last */
+static int64_t largest_step(const struct trg_core *core, int64_t first, int64_t last, int p)
+{
+    if (word_of(core, last) >= core->next_fine)
+        return -1;
+    int64_t location = first;
+    int size = -1;
+    for (int64_t n = first; n <= last; n++) {
+        int magnitude = abs(trg_sym_at(core, n)->step[p]);
+        if (magnitude > size) {
+            size = magnitude;
+            location = n;
+        }
+    }
+    return location;
+}
+
 /* quadrant of symbol g of word w: the quarter turn that brings its fine angle
  * nearest to the pilot phase of its segment. Returns -1 while a pilot it
  * needs is not known. */
@@ -112,8 +135,15 @@ static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p)
         double a = trg_sym_at(core, left)->phase[p];
         double b = trg_sym_at(core, right)->phase[p];
         double step = wrap(core, b - a);
-        double half = core->exact ? step / 2 : (double)trg_sra((int64_t)step, 1);
-        reference = a + half;
+        if (fabs(step) <= SPLIT) {
+            double half = core->exact ? step / 2 : (double)trg_sra((int64_t)step, 1);
+            reference = a + half;
+        } else {
+            int64_t at = largest_step(core, left + 1, right, p);
+            if (at < 0)
+                return -1;
+            reference = g >= at ? b : a;
+        }
     } else {
         reference = trg_sym_at(core, use_left ? left : right)->phase[p];
     }
