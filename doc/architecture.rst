@@ -50,8 +50,8 @@ Units
      - Test rotations, per-format distances, block and sliding sums, argmin
        and the quadrant of each fine-rotated pilot.
    * - trg_slip
-     - Quarter-turn unwrap, candidate check at every pilot, slip location and
-       the per-lane quadrant.
+     - Usable pilots from their phases, the reference of every segment, the
+       per-lane quadrant, and the quarter-turn unwrap for the slip events.
    * - trg_comp
      - Final derotation, rounding to 8 bits, output register and flags, and
        pilot and error power.
@@ -154,19 +154,16 @@ The following rules add to or refine the block outline above.
        group, and of a register holding the last lane of the previous valid
        word for lane 0 of the word. The lane before a pilot is never a pilot,
        and no chain forms.
-   * - Slip acceptance
-     - Every pilot that passes the floor and disagrees with the offset in
-       force turns the quadrant. A constellation that starts turned by a
-       quarter turn is therefore corrected at the first such pilot. The
-       unwrapped step and the next pilot only place the slip.
-   * - Slip location
-     - A slip that the next pilot confirms is placed at the largest step of
-       its segment. One that it does not confirm turns its own pilot only,
-       because only the next pilot can tell a wrong pilot from a second slip,
-       and a right pilot thus ends a turn. When the next pilot returns to the
-       offset before such a slip and its segment has no step of pi/8 or more,
-       the whole segment is taken back, and a single wrong pilot turns no
-       payload symbol.
+   * - Slip quadrant
+     - Every symbol takes the quarter turn that brings its fine angle nearest
+       to the phase of the usable pilots at the ends of its segment, so no
+       slip is searched for or placed. A pilot far from both neighbours is
+       left out, and a single wrong pilot turns no payload symbol.
+   * - Pilot phases
+     - trg_pilot_est extracts the phase of every pilot product alone next to
+       the pair phases, and trg_slip delays it from the estimate stage to the
+       word it belongs to, so the word interfaces between the units carry no
+       phase.
    * - Lock flag
      - The flag of word n is the state after word n - K_FLAG, because the
        window sums of a word end several clocks after its output stage.

@@ -609,24 +609,21 @@ peaked at 536 MB with ``SYN_CORES=2``.
 trg_slip
 ~~~~~~~~
 
-The lane logic of trg_slip is built from four 16-lane group modules:
-``trg_slip_step`` (fine index steps and the scans within the group),
-``trg_slip_front`` (the count and step of the group's pilot lane and the
-largest step before it), ``trg_slip_scan`` (the group's scans joined with
-the carries from the other groups) and ``trg_slip_quad`` (the quadrant of
-each lane). Every instance of a group module has the same parameters. The
-index of the group's first lane is an input port, tied to a constant by the
-parent, so synthesis with ``SYNTH_HIERARCHICAL`` maps each group module once
-at any lane count.
+The lane logic of trg_slip is built from two 16-lane group modules:
+``trg_slip_step`` (the quarter-turn steps of the fine index and their count
+within the group) and ``trg_slip_quad`` (the quarter turn of each lane
+nearest to its reference, the quadrant, and the counts of the lanes of each
+offset on either side of the group's pilot). Every instance of a group module
+has the same parameters, so synthesis with ``SYNTH_HIERARCHICAL`` maps each
+group module once at any lane count.
 
 The logic that spans the word is in ``trg_slip`` and in its word modules
-``trg_slip_carry`` (carries across the groups), ``trg_slip_pilot``
-(candidates and the lead of each word), ``trg_slip_open`` (the open segment
-at the end of the word) and ``trg_slip_decide``. No clock holds both a
-reduction across the groups and a scan across the lanes of a group. The
-carries are registered per group at the end of stage 2, together with a copy
-of the lane steps, and the scans join them in stage 3. The stages are counted
-from the fine index (``st_fine``), and stage 3 + LOOK ends at ``st_quad``.
+``trg_slip_carry`` (count carries across the groups), ``trg_slip_pilot``
+(count and fine index of each pilot) and ``trg_slip_decide`` (usable pilots,
+references and pilot offsets). The pilot phases enter from the estimate
+interface and are delayed inside trg_slip to the word they belong to. No
+clock holds both a reduction across the groups and a scan across the lanes
+of a group.
 
 .. list-table::
    :header-rows: 1
@@ -636,38 +633,33 @@ from the fine index (``st_fine``), and stage 3 + LOOK ends at ``st_quad``.
      - Registers at the end
      - Logic that spans the word at LANES = 256
    * - 1
-     - Scans within each group (``turn``, ``peak``, ``tail``), pilot ranks
-       and word fields (``head``)
+     - Counts within each group, pilot ranks, pass flags and word fields
+       (``head``), the fine index
      - Rank of each group's pilot, a prefix count over the 16 groups
    * - 2
-     - Carries of each group and the lane steps (``scan_*``), pilot views
-       (``view_pipe``), quarter-turn context
-     - Carries across the 16 groups (four levels of the prefix), the
-       quarter-turn prefix of the candidates, and the lead as a four-level
-       maximum over the groups
-   * - 3
-     - Lane results, open-segment context, corrected symbols per pilot
-       slot, and the pilot views one clock later
-     - Step location of each pilot slot, selected among the 16 groups
-   * - 4 to 2 + LOOK
-     - Look-ahead views
+     - Count carries of each group and the lane steps, pilot views
+       (``view_pipe``), count context
+     - Carries across the 16 groups (four levels of the prefix) and the count
+       and fine index of each pilot
+   * - 3 to 1 + LOOK
+     - Lane counts, look-ahead views
      - None
+   * - 2 + LOOK
+     - Nearest quarter turn and reference flag of every lane, pilot offsets,
+       the group parts for the count stage, pilot context
+     - Usable pilots over the word, two pilots before it and two after it,
+       references of the segments, the fan-out to the 16 quadrant groups
    * - 3 + LOOK
      - Quadrants, slip flags and counts
-     - Decisions over the 8 pilot slots, the fan-out of the decided offsets
-       to the 16 quadrant groups, and the sum of the corrected symbols as a
-       three-level tree
+     - Offset counts of every group part, their sum over the groups and the
+       counts per offset of the segment open at the end of the word
 
-The decision of a word reads the view of the newest look-ahead word as soon
-as that view is registered, at the end of stage 2. The lead of that word
-(its largest step up to its first pilot) therefore cannot wait for the
-registered carries. It is formed in stage 2 as the largest of the group
-fronts that lie up to the first pilot, without the index, because the
-decision compares only its value. The step location, the open segment and
-the corrected-symbol counts need the index and are formed in stage 3, which
-the word spends waiting for its look-ahead. Registering the carries thus adds
-no clock to the latency. LOOK is one word at LANES = 256, where stage 3 + LOOK
-is stage 4.
+The decision of a word reads the view of the newest look-ahead word at stage
+2, straight from the registered word fields, because that view holds only
+the pilot count, phases and pass flags of the word. The corrected symbols
+need the offset of every lane and are counted in the next stage, while the
+quadrants wait one register. The latency is that of the former step search.
+LOOK is one word at LANES = 256, where stage 3 + LOOK is stage 4.
 
 trg_bps
 -------

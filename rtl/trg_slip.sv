@@ -48,6 +48,7 @@ module trg_slip
     logic [1:0][NSLOT-1:0]            pass;
     logic [1:0][NSLOT-1:0][1:0]       turn;
     logic [1:0][NSLOT-1:0][IDX_W-1:0] idx;
+    logic [1:0][STEP_W-1:0]           lead;
   } view_t;
 
   // pilot groups of a word
@@ -97,6 +98,8 @@ module trg_slip
   head_t                                          head;
   logic  [       1:0][   IDX_W-1:0]               idx_context;
   logic  [       1:0][   LANES-1:0][         1:0] turn;
+  peak_t [       1:0][   LANES-1:0]               peak;
+  tail_t [       1:0][   LANES-1:0]               tail;
   logic  [       1:0][   LANES-1:0][   IDX_W-1:0] idx_step;
   logic                                           valid_step;
 
@@ -168,7 +171,11 @@ module trg_slip
           .idx(fine.idx[pol][group*GROUP+:GROUP]),
           .idx_before((group == 0) ? idx_context[pol] : fine.idx[pol][(group*GROUP+LANES-1)%LANES]),
           .restart((group == 0) && word.restart),
-          .turn(turn[pol][group*GROUP+:GROUP])
+          .pilot(word.pilot[group*GROUP+:GROUP]),
+          .head((group == 0) || word.pilot[(group*GROUP+LANES-1)%LANES]),
+          .turn(turn[pol][group*GROUP+:GROUP]),
+          .peak(peak[pol][group*GROUP+:GROUP]),
+          .tail(tail[pol][group*GROUP+:GROUP])
       );
     end
   end
@@ -191,26 +198,37 @@ module trg_slip
   );
 
   // stage 1: count carries across the groups, and the count and fine index of each pilot
-  logic [1:0][NGROUP-1:0][      1:0] turn_total;
-  logic [1:0][NGROUP-1:0][      1:0] turn_carry;
-  logic [1:0][       1:0]            turn_word;
-  logic [1:0][NGROUP-1:0][      1:0] group_turn;
-  logic [1:0][NGROUP-1:0][IDX_W-1:0] group_idx;
-  logic [1:0][       1:0]            base;
-  logic [1:0][ NSLOT-1:0][      1:0] pilot_turn;
-  logic [1:0][ NSLOT-1:0][IDX_W-1:0] pilot_idx;
+  logic  [       1:0][NGROUP-1:0][       1:0] turn_total;
+  logic  [       1:0][NGROUP-1:0][       1:0] turn_carry;
+  logic  [       1:0][       1:0]             turn_word;
+  logic  [       1:0][NGROUP-1:0][       1:0] group_turn;
+  logic  [       1:0][NGROUP-1:0][ IDX_W-1:0] group_idx;
+  logic  [       1:0][       1:0]             base;
+  logic  [       1:0][ NSLOT-1:0][       1:0] pilot_turn;
+  logic  [       1:0][ NSLOT-1:0][ IDX_W-1:0] pilot_idx;
+  peak_t [       1:0][NGROUP-1:0]             peak_total;
+  tail_t [       1:0][NGROUP-1:0]             tail_total;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] peak_carry;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] tail_carry;
+  logic  [       1:0][NGROUP-1:0][STEP_W-1:0] group_front;
+  logic  [NGROUP-1:0]                         lead_group;
+  logic  [       1:0][STEP_W-1:0]             lead;
 
   // at most one pilot in a group, since the spacing is 32 or more
   always_comb begin
     for (int pol = 0; pol < 2; pol++) begin
       for (int group = 0; group < NGROUP; group++) begin
-        turn_total[pol][group] = turn[pol][group*GROUP+GROUP-1];
-        group_turn[pol][group] = '0;
-        group_idx[pol][group]  = '0;
+        turn_total[pol][group]  = turn[pol][group*GROUP+GROUP-1];
+        peak_total[pol][group]  = peak[pol][group*GROUP+GROUP-1];
+        tail_total[pol][group]  = tail[pol][group*GROUP];
+        group_turn[pol][group]  = '0;
+        group_idx[pol][group]   = '0;
+        group_front[pol][group] = peak[pol][group*GROUP+GROUP-1].value;
         for (int lane = 0; lane < GROUP; lane++) begin
           if (head.pilot[group*GROUP+lane]) begin
             group_turn[pol][group] |= turn[pol][group*GROUP+lane];
             group_idx[pol][group] |= idx_step[pol][group*GROUP+lane];
+            group_front[pol][group] = peak[pol][group*GROUP+lane].value;
           end
         end
       end
@@ -222,31 +240,43 @@ module trg_slip
         .NGROUP(NGROUP)
     ) u_carry (
         .turn_total(turn_total[pol]),
+        .peak_total(peak_total[pol]),
+        .tail_total(tail_total[pol]),
         .turn_carry(turn_carry[pol]),
+        .peak_carry(peak_carry[pol]),
+        .tail_carry(tail_carry[pol]),
         .turn_word (turn_word[pol])
     );
 
     trg_slip_pilot #(
         .LANES(LANES)
     ) u_pilot (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .valid     (valid_step),
-        .restart   (head.restart),
-        .pick      (head.pick),
-        .group_turn(group_turn[pol]),
-        .group_idx (group_idx[pol]),
-        .turn_carry(turn_carry[pol]),
-        .turn_word (turn_word[pol]),
-        .base      (base[pol]),
-        .turn      (pilot_turn[pol]),
-        .idx       (pilot_idx[pol])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .valid      (valid_step),
+        .restart    (head.restart),
+        .pick       (head.pick),
+        .group_turn (group_turn[pol]),
+        .group_idx  (group_idx[pol]),
+        .turn_carry (turn_carry[pol]),
+        .turn_word  (turn_word[pol]),
+        .lead_group (lead_group),
+        .group_front(group_front[pol]),
+        .lead       (lead[pol]),
+        .base       (base[pol]),
+        .turn       (pilot_turn[pol]),
+        .idx        (pilot_idx[pol])
     );
   end
 
-  // views of the words for the decisions
-  view_t          view_in;
-  view_t [LOOK:1] view_pipe;
+  // groups up to and including the first pilot
+  always_comb begin
+    for (int group = 0; group < NGROUP; group++) lead_group[group] = head.rank[group] == '0;
+  end
+
+  // views of the words for the decisions, and one stage later for the count stage
+  view_t            view_in;
+  view_t [LOOK+1:1] view_pipe;
 
   assign view_in = '{
           restart: head.restart,
@@ -256,21 +286,28 @@ module trg_slip
           phase: head.phase,
           pass: head.pass,
           turn: pilot_turn,
-          idx: pilot_idx
+          idx: pilot_idx,
+          lead: lead
       };
 
   always_ff @(posedge clk) begin
     view_pipe[1] <= view_in;
-    for (int stage = 2; stage <= LOOK; stage++) view_pipe[stage] <= view_pipe[stage-1];
+    for (int stage = 2; stage <= LOOK + 1; stage++) view_pipe[stage] <= view_pipe[stage-1];
   end
 
-  // carries for the lane counts
-  // the carries are registered before the lanes use them, because a path across the word and
+  // carries and lane steps for the scans
+  // the carries are registered before the scans use them, because a path across the word and
   // then across a group does not fit one clock at LANES = 256
-  logic   [1:0][NGROUP-1:0][1:0] scan_turn_carry;
-  logic   [1:0][ LANES-1:0][1:0] scan_turn;
-  place_t                        place_in;
-  place_t                        place_scan;
+  logic   [      1:0][NGROUP-1:0][       1:0] scan_turn_carry;
+  logic   [      1:0][NGROUP-1:0][STEP_W-1:0] scan_peak_carry;
+  logic   [      1:0][NGROUP-1:0][STEP_W-1:0] scan_tail_carry;
+  logic   [      1:0][ LANES-1:0][       1:0] scan_turn;
+  peak_t  [      1:0][ LANES-1:0]             scan_peak;
+  tail_t  [      1:0][ LANES-1:0]             scan_tail;
+  logic   [LANES-1:0]                         scan_pilot;
+  place_t                                     place_in;
+  place_t                                     place_scan;
+  logic                                       valid_scan;
 
   assign place_in = '{has: head.has, pos: head.pos, rank: head.rank};
 
@@ -280,29 +317,92 @@ module trg_slip
         scan_turn_carry[pol][group] <= base[pol] + turn_carry[pol][group];
       end
     end
-    scan_turn  <= turn;
-    place_scan <= place_in;
+    scan_peak_carry <= peak_carry;
+    scan_tail_carry <= tail_carry;
+    scan_turn       <= turn;
+    scan_peak       <= peak;
+    scan_tail       <= tail;
+    scan_pilot      <= head.pilot;
+    place_scan      <= place_in;
   end
 
-  // stage 2: count of every lane, held until the count stage
-  logic [1:0][LANES-1:0][1:0] turn_sum;
-  logic [1:0][LANES-1:0][1:0] turn_hold;
+  trg_valid_delay #(
+      .DEPTH(2)
+  ) u_valid_scan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (word.valid),
+      .dout (valid_scan)
+  );
 
-  always_comb begin
-    for (int pol = 0; pol < 2; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        turn_sum[pol][lane] = scan_turn[pol][lane] + scan_turn_carry[pol][lane/GROUP];
-      end
+  // stage 2: count of every lane and its place against the largest step of its segment
+  logic [1:0][ LANES-1:0][       1:0] turn_sum;
+  logic [1:0][ LANES-1:0]             after;
+  logic [1:0][NGROUP-1:0][STEP_W-1:0] last_value;
+  logic [1:0][ LANES-1:0][       1:0] turn_hold;
+  logic [1:0][ LANES-1:0]             after_hold;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_scan_pol
+    for (genvar group = 0; group < NGROUP; group++) begin : g_group
+      trg_slip_scan #(
+          .GROUP(GROUP)
+      ) u_scan (
+          .turn      (scan_turn[pol][group*GROUP+:GROUP]),
+          .peak      (scan_peak[pol][group*GROUP+:GROUP]),
+          .tail      (scan_tail[pol][group*GROUP+:GROUP]),
+          .pilot     (scan_pilot[group*GROUP+:GROUP]),
+          .turn_carry(scan_turn_carry[pol][group]),
+          .peak_carry(scan_peak_carry[pol][group]),
+          .tail_carry(scan_tail_carry[pol][group]),
+          .turn_sum  (turn_sum[pol][group*GROUP+:GROUP]),
+          .after     (after[pol][group*GROUP+:GROUP]),
+          .last_value(last_value[pol][group])
+      );
     end
   end
 
   trg_delay #(
-      .W    (2 * LANES * 2),
+      .W    (2 * LANES * 3),
       .DEPTH(LOOK)
-  ) u_turn_hold (
+  ) u_lane_hold (
       .clk (clk),
-      .din (turn_sum),
-      .dout(turn_hold)
+      .din ({after, turn_sum}),
+      .dout({after_hold, turn_hold})
+  );
+
+  // The segment open at the start of the word has its largest step in the words before when
+  // none of its steps here is larger. The largest step of the segment open at its end so far
+  // is carried to the next word.
+  logic [1:0][STEP_W-1:0] peak_context;
+  logic [1:0][STEP_W-1:0] open_peak;
+  logic [1:0]             early;
+  logic [1:0][STEP_W-1:0] trail;
+  logic [1:0]             early_hold;
+  logic [1:0][STEP_W-1:0] trail_hold;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      open_peak[pol] = view_pipe[1].restart ? '0 : peak_context[pol];
+      early[pol] = view_pipe[1].lead[pol] <= open_peak[pol];
+      if (view_pipe[1].npilot != '0)
+        trail[pol] = scan_pilot[LANES-1] ? '0 : last_value[pol][NGROUP-1];
+      else if (early[pol]) trail[pol] = open_peak[pol];
+      else trail[pol] = last_value[pol][NGROUP-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) peak_context <= '0;
+    else if (valid_scan) peak_context <= trail;
+  end
+
+  trg_delay #(
+      .W    (2 + 2 * STEP_W),
+      .DEPTH(LOOK)
+  ) u_open_hold (
+      .clk (clk),
+      .din ({early, trail}),
+      .dout({early_hold, trail_hold})
   );
 
   // stage 1 + LOOK: decisions with the views of the look-ahead words, the newest from stage 1
@@ -312,7 +412,8 @@ module trg_slip
   logic   [  LOOK:0][NPILOT_W-1:0]                      window_npilot;
   logic   [     1:0][      LOOK:0][NSLOT-1:0][PH_W-1:0] window_phase;
   logic   [     1:0][      LOOK:0][NSLOT-1:0]           window_pass;
-  logic   [     1:0][     NSLOT:0][REF_W-1:0]           reference;
+  logic   [     1:0][     NSLOT:0][REF_W-1:0]           first;
+  logic   [     1:0][     NSLOT:0][REF_W-1:0]           second;
   logic   [     1:0][     NSLOT:0]                      none;
   logic   [     1:0][   NSLOT-1:0][      1:0]           offset;
   logic   [     1:0][   NSLOT-1:0]                      slip;
@@ -375,7 +476,8 @@ module trg_slip
         .pass      (window_pass[pol]),
         .pilot_turn(window[0].turn[pol]),
         .pilot_idx (window[0].idx[pol]),
-        .reference (reference[pol]),
+        .first     (first[pol]),
+        .second    (second[pol]),
         .none      (none[pol]),
         .offset    (offset[pol]),
         .slip      (slip[pol])
@@ -383,25 +485,31 @@ module trg_slip
   end
 
   // references of the segments in each group, and the parts of each group for the count stage
-  logic  [1:0][NGROUP-1:0][REF_W-1:0] reference_here;
-  logic  [1:0][NGROUP-1:0][REF_W-1:0] reference_next;
-  logic  [1:0][NGROUP-1:0]            none_here;
-  logic  [1:0][NGROUP-1:0]            none_next;
-  part_t [1:0][NGROUP-1:0]            here_in;
-  part_t [1:0][NGROUP-1:0]            past_in;
+  logic  [       1:0][NGROUP-1:0][REF_W-1:0] first_here;
+  logic  [       1:0][NGROUP-1:0][REF_W-1:0] second_here;
+  logic  [       1:0][NGROUP-1:0][REF_W-1:0] first_next;
+  logic  [       1:0][NGROUP-1:0][REF_W-1:0] second_next;
+  logic  [NGROUP-1:0]                        opening_in;
+  logic  [       1:0][NGROUP-1:0]            none_here;
+  logic  [       1:0][NGROUP-1:0]            none_next;
+  part_t [       1:0][NGROUP-1:0]            here_in;
+  part_t [       1:0][NGROUP-1:0]            past_in;
 
   always_comb begin
     for (int pol = 0; pol < 2; pol++) begin
       for (int group = 0; group < NGROUP; group++) begin
-        reference_here[pol][group] = '0;
-        reference_next[pol][group] = '0;
+        first_here[pol][group] = '0;
+        second_here[pol][group] = '0;
+        first_next[pol][group] = '0;
+        second_next[pol][group] = '0;
         none_here[pol][group] = 1'b0;
         none_next[pol][group] = 1'b0;
         here_in[pol][group] = '0;
         past_in[pol][group] = '0;
         for (int entry = 0; entry <= NSLOT; entry++) begin
           if (place.rank[group] == NPILOT_W'(entry)) begin
-            reference_here[pol][group] |= reference[pol][entry];
+            first_here[pol][group] |= first[pol][entry];
+            second_here[pol][group] |= second[pol][entry];
             none_here[pol][group] |= none[pol][entry];
             if (entry < NSLOT && NPILOT_W'(entry) < window[0].npilot) begin
               here_in[pol][group].offset  = offset[pol][entry%NSLOT];
@@ -410,7 +518,8 @@ module trg_slip
             here_in[pol][group].open = NPILOT_W'(entry) == window[0].npilot;
           end
           if (place.rank[group] + NPILOT_W'(1) == NPILOT_W'(entry)) begin
-            reference_next[pol][group] |= reference[pol][entry];
+            first_next[pol][group] |= first[pol][entry];
+            second_next[pol][group] |= second[pol][entry];
             none_next[pol][group] |= none[pol][entry];
             if (entry < NSLOT && NPILOT_W'(entry) < window[0].npilot) begin
               past_in[pol][group].offset  = offset[pol][entry%NSLOT];
@@ -423,18 +532,24 @@ module trg_slip
     end
   end
 
+  always_comb begin
+    for (int group = 0; group < NGROUP; group++) opening_in[group] = place.rank[group] == '0;
+  end
+
   // stage 2 + LOOK: quadrants and corrected symbols
-  part_t [1:0][NGROUP-1:0]                 here;
-  part_t [1:0][NGROUP-1:0]                 past;
-  logic                                    blind_count;
-  logic                                    restart_count;
-  logic                                    cut_count;
-  logic                                    lead_count;
-  logic  [1:0][ NSLOT-1:0]                 slip_count_in;
-  logic  [1:0][       1:0]                 first_offset;
-  logic  [1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_here;
-  logic  [1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_past;
-  logic                                    valid_count;
+  part_t [       1:0][NGROUP-1:0]                 here;
+  part_t [       1:0][NGROUP-1:0]                 past;
+  logic                                           blind_count;
+  logic                                           restart_count;
+  logic                                           cut_count;
+  logic                                           lead_count;
+  logic  [NGROUP-1:0]                             opening;
+  logic  [       1:0]                             rise;
+  logic  [       1:0][ NSLOT-1:0]                 slip_count_in;
+  logic  [       1:0][       1:0]                 first_offset;
+  logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_here;
+  logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_past;
+  logic                                           valid_count;
 
   always_ff @(posedge clk) begin
     here          <= here_in;
@@ -443,8 +558,25 @@ module trg_slip
     restart_count <= window[0].restart;
     cut_count     <= window[0].cut;
     lead_count    <= window[0].npilot == '0;
+    opening       <= opening_in;
     slip_count_in <= slip;
     for (int pol = 0; pol < 2; pol++) first_offset[pol] <= offset[pol][0];
+  end
+
+  // the segment open at the end of the word has its largest step in a later word when a later
+  // part up to the next pilot holds a larger one
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      logic open;
+      open = 1'b1;
+      rise[pol] = 1'b0;
+      for (int ahead = 1; ahead <= LOOK; ahead++) begin
+        if (open) begin
+          rise[pol] = rise[pol] | (view_pipe[LOOK+1-ahead].lead[pol] > trail_hold[pol]);
+          if (view_pipe[LOOK+1-ahead].npilot != '0) open = 1'b0;
+        end
+      end
+    end
   end
 
   trg_valid_delay #(
@@ -462,19 +594,27 @@ module trg_slip
           .GROUP(GROUP),
           .POS_W(POS_W)
       ) u_quad (
-          .clk           (clk),
-          .has_pilot     (place.has[group]),
-          .pilot_pos     (place.pos[group]),
-          .idx           (idx_decide[pol][group*GROUP+:GROUP]),
-          .reference_here(reference_here[pol][group]),
-          .reference_next(reference_next[pol][group]),
-          .none_here     (none_here[pol][group]),
-          .none_next     (none_next[pol][group]),
-          .blind         (blind_count),
-          .turn_sum      (turn_hold[pol][group*GROUP+:GROUP]),
-          .quad          (quad.quad[pol][group*GROUP+:GROUP]),
-          .bins_here     (bins_here[pol][group]),
-          .bins_past     (bins_past[pol][group])
+          .clk        (clk),
+          .has_pilot  (place.has[group]),
+          .pilot_pos  (place.pos[group]),
+          .idx        (idx_decide[pol][group*GROUP+:GROUP]),
+          .first_here (first_here[pol][group]),
+          .second_here(second_here[pol][group]),
+          .first_next (first_next[pol][group]),
+          .second_next(second_next[pol][group]),
+          .none_here  (none_here[pol][group]),
+          .none_next  (none_next[pol][group]),
+          .blind      (blind_count),
+          .opening    (opening[group]),
+          .open_here  (here[pol][group].open),
+          .open_past  (past[pol][group].open),
+          .early      (early_hold[pol]),
+          .rise       (rise[pol]),
+          .after      (after_hold[pol][group*GROUP+:GROUP]),
+          .turn_sum   (turn_hold[pol][group*GROUP+:GROUP]),
+          .quad       (quad.quad[pol][group*GROUP+:GROUP]),
+          .bins_here  (bins_here[pol][group]),
+          .bins_past  (bins_past[pol][group])
       );
     end
   end

@@ -18,7 +18,8 @@ module trg_slip_decide
     input  logic [   LOOK:0][   NSLOT-1:0]           pass,
     input  logic [NSLOT-1:0][         1:0]           pilot_turn,
     input  logic [NSLOT-1:0][   IDX_W-1:0]           pilot_idx,
-    output logic [  NSLOT:0][   REF_W-1:0]           reference,
+    output logic [  NSLOT:0][   REF_W-1:0]           first,
+    output logic [  NSLOT:0][   REF_W-1:0]           second,
     output logic [  NSLOT:0]                         none,
     output logic [NSLOT-1:0][         1:0]           offset,
     output logic [NSLOT-1:0]                         slip
@@ -37,6 +38,7 @@ module trg_slip_decide
   logic   [  NSEQ-1:0]           usable;
   logic   [   NSLOT:0][PH_W-1:0] middle;
   logic   [   NSLOT:0][PH_W-1:0] chosen;
+  logic   [   NSLOT:0]           split;
   logic   [ NSLOT-1:0]           in_word;
   logic   [ NSLOT-1:0][     1:0] offset_before;
   pilot_t [BEHIND-1:0]           context_next;
@@ -80,7 +82,7 @@ module trg_slip_decide
   // a pilot more than pi/4 from both available neighbours is left out
   always_comb begin
     for (int entry = 0; entry + 1 < NSEQ; entry++) begin
-      apart[entry] = far(seq[entry].phase, seq[entry+1].phase);
+      apart[entry] = beyond(seq[entry].phase, seq[entry+1].phase, FAR_PHASE);
     end
     for (int entry = 0; entry < NSEQ; entry++) begin
       usable[entry] = seq[entry].avail;
@@ -91,8 +93,9 @@ module trg_slip_decide
     end
   end
 
-  // reference of each segment from its two pilots, entry NSLOT or npilot being the segment open
-  // at the end of the word
+  // References of each segment from its two pilots, before and from its largest step, entry
+  // npilot being the segment open at the end of the word. They differ only where the pilots lie
+  // more than 3pi/8 apart.
   always_comb begin
     for (int entry = 0; entry <= NSLOT; entry++) begin
       logic [PH_W-1:0] left;
@@ -102,11 +105,14 @@ module trg_slip_decide
       right = seq[BEHIND+entry].phase;
       diff = right - left;
       middle[entry] = left + {diff[PH_W-1], diff[PH_W-1:1]};
+      split[entry] = usable[BEHIND+entry-1] & usable[BEHIND+entry] &
+          beyond(right, left, SPLIT_PHASE);
       if (usable[BEHIND+entry-1] && usable[BEHIND+entry]) chosen[entry] = middle[entry];
       else if (usable[BEHIND+entry-1]) chosen[entry] = left;
       else chosen[entry] = right;
-      reference[entry] = chosen[entry][PH_W-1:PH_W-REF_W];
-      none[entry] = ~usable[BEHIND+entry-1] & ~usable[BEHIND+entry];
+      first[entry]  = split[entry] ? left[PH_W-1-:REF_W] : chosen[entry][PH_W-1-:REF_W];
+      second[entry] = split[entry] ? right[PH_W-1-:REF_W] : chosen[entry][PH_W-1-:REF_W];
+      none[entry]   = ~usable[BEHIND+entry-1] & ~usable[BEHIND+entry];
     end
   end
 
@@ -114,8 +120,7 @@ module trg_slip_decide
   always_comb begin
     for (int slot = 0; slot < NSLOT; slot++) begin
       in_word[slot] = NPILOT_W'(slot) < npilot[0];
-      offset[slot] = none[slot] ? 2'd0 :
-          nearest(reference[slot], pilot_idx[slot]) - pilot_turn[slot];
+      offset[slot] = none[slot] ? 2'd0 : nearest(second[slot], pilot_idx[slot]) - pilot_turn[slot];
       offset_before[slot] = (slot == 0) ? offset_start : offset[(slot+NSLOT-1)%NSLOT];
       slip[slot] = blind & in_word[slot] & (offset[slot] != offset_before[slot]);
     end

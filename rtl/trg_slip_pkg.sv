@@ -10,15 +10,48 @@ package trg_slip_pkg;
   // a pilot is left out when it lies more than pi/4 from both neighbours
   localparam int FAR_PHASE = 512;
 
+  // two pilots further apart than 3pi/8 split their segment at its largest step
+  localparam int SPLIT_PHASE = 768;
+
+  // unwrapped step, at most pi/4 either way
+  localparam int STEP_W = trg_pkg::IDX_W + 1;
+
+  // a segment runs from the lane after a pilot up to and including the next pilot
+  typedef struct packed {
+    logic              head;
+    logic [STEP_W-1:0] value;
+  } peak_t;
+
+  typedef struct packed {
+    logic              ends;
+    logic [STEP_W-1:0] value;
+  } tail_t;
+
+  // the earlier operand wins a tie, so a location is the earliest largest step
+  function automatic peak_t peak_join(peak_t early, peak_t late);
+    peak_t joined;
+    joined.head  = early.head | late.head;
+    joined.value = (late.head || late.value > early.value) ? late.value : early.value;
+    return joined;
+  endfunction
+
+  function automatic tail_t tail_join(tail_t early, tail_t late);
+    tail_t joined;
+    joined.ends  = early.ends | late.ends;
+    joined.value = (early.ends || early.value >= late.value) ? early.value : late.value;
+    return joined;
+  endfunction
+
   typedef struct packed {
     logic                     avail;
     logic [trg_pkg::PH_W-1:0] phase;
   } pilot_t;
 
-  function automatic logic far(logic [trg_pkg::PH_W-1:0] a, logic [trg_pkg::PH_W-1:0] b);
+  function automatic logic beyond(logic [trg_pkg::PH_W-1:0] a, logic [trg_pkg::PH_W-1:0] b,
+                                  int limit);
     logic [trg_pkg::PH_W-1:0] diff;
     diff = a - b;
-    return (diff > trg_pkg::PH_W'(FAR_PHASE)) && (diff < trg_pkg::PH_W'(4096 - FAR_PHASE));
+    return (diff > trg_pkg::PH_W'(limit)) && (diff < trg_pkg::PH_W'(4096 - limit));
   endfunction
 
   // quarter turn that brings the fine angle nearest to the reference: the top two bits of

@@ -10,22 +10,33 @@ module trg_slip_quad
     input  logic                        has_pilot,
     input  logic [POS_W-1:0]            pilot_pos,
     input  logic [GROUP-1:0][IDX_W-1:0] idx,
-    input  logic [REF_W-1:0]            reference_here,
-    input  logic [REF_W-1:0]            reference_next,
+    input  logic [REF_W-1:0]            first_here,
+    input  logic [REF_W-1:0]            second_here,
+    input  logic [REF_W-1:0]            first_next,
+    input  logic [REF_W-1:0]            second_next,
     input  logic                        none_here,
     input  logic                        none_next,
     input  logic                        blind,
+    input  logic                        opening,
+    input  logic                        open_here,
+    input  logic                        open_past,
+    input  logic                        early,
+    input  logic                        rise,
+    input  logic [GROUP-1:0]            after,
     input  logic [GROUP-1:0][      1:0] turn_sum,
     output logic [GROUP-1:0][      1:0] quad,
     output logic [      3:0][BIN_W-1:0] bins_here,
     output logic [      3:0][BIN_W-1:0] bins_past
 );
   logic [GROUP-1:0]      past;
-  logic [GROUP-1:0][1:0] near_next;
+  logic [GROUP-1:0][1:0] early_next;
+  logic [GROUP-1:0][1:0] late_next;
   logic [GROUP-1:0]      none_next_lane;
-  logic [GROUP-1:0][1:0] near;
+  logic [GROUP-1:0][1:0] near_early;
+  logic [GROUP-1:0][1:0] near_late;
   logic [GROUP-1:0]      none;
   logic [GROUP-1:0]      past_held;
+  logic [GROUP-1:0]      late;
   logic [GROUP-1:0][1:0] offset;
   logic [GROUP-1:0][1:0] quad_next;
 
@@ -33,21 +44,34 @@ module trg_slip_quad
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
-      near_next[lane] = nearest(past[lane] ? reference_next : reference_here, idx[lane]);
+      early_next[lane] = nearest(past[lane] ? first_next : first_here, idx[lane]);
+      late_next[lane] = nearest(past[lane] ? second_next : second_here, idx[lane]);
       none_next_lane[lane] = past[lane] ? none_next : none_here;
     end
   end
 
   always_ff @(posedge clk) begin
-    near <= near_next;
-    none <= none_next_lane;
-    past_held <= past;
+    near_early <= early_next;
+    near_late  <= late_next;
+    none       <= none_next_lane;
+    past_held  <= past;
+  end
+
+  // A lane is at or after the largest step of its segment when it is so within the word, and
+  // the parts of the segment in other words hold no step that comes first: an equal or larger
+  // one before the word, or a larger one after it.
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      if (past_held[lane]) late[lane] = after[lane] & ~(open_past & rise);
+      else late[lane] = (after[lane] | (opening & early)) & ~(open_here & rise);
+    end
   end
 
   // quadrant, and the offset from the count for the corrected symbols
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      offset[lane] = none[lane] ? 2'd0 : near[lane] - turn_sum[lane];
+      offset[lane] = none[lane] ? 2'd0 : (late[lane] ? near_late[lane] : near_early[lane]) -
+          turn_sum[lane];
       quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
     end
     for (int value = 0; value < 4; value++) begin

@@ -36,6 +36,7 @@ rtl/trg_pilot_est_slope.sv
 rtl/trg_sincos.sv
 rtl/trg_slip_pkg.sv
 rtl/trg_slip_step.sv
+rtl/trg_slip_scan.sv
 rtl/trg_slip_carry.sv
 rtl/trg_slip_pilot.sv
 rtl/trg_slip_decide.sv

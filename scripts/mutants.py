@@ -67,8 +67,8 @@ UNIT_FILES = {
     "bps": ["rtl/trg_bps.sv", "rtl/trg_bps_lane.sv", "rtl/trg_bps_group.sv",
             "rtl/trg_bps_window.sv", "rtl/trg_bps_pick.sv"],
     "slip": ["rtl/trg_slip.sv", "rtl/trg_slip_pkg.sv", "rtl/trg_slip_step.sv",
-             "rtl/trg_slip_scan.sv", "rtl/trg_slip_carry.sv", "rtl/trg_slip_pilot.sv",
-             "rtl/trg_slip_decide.sv", "rtl/trg_slip_quad.sv"],
+             "rtl/trg_slip_carry.sv", "rtl/trg_slip_pilot.sv", "rtl/trg_slip_decide.sv",
+             "rtl/trg_slip_quad.sv"],
     "comp": ["rtl/trg_comp.sv", "rtl/trg_comp_group.sv", "rtl/trg_comp_power.sv"],
     "csr": ["rtl/trg_csr.sv", "rtl/trg_csr_lock.sv"],
 }
