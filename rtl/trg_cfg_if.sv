@@ -9,15 +9,15 @@ interface trg_cfg_if
   word_cfg_t             shadow;
   logic      [     31:0] shadow_seed_x;
   logic      [     31:0] shadow_seed_y;
-  logic      [     31:0] shadow_taps;
   logic                  request;
+  // the shadow taps as they will stand after the next edge
+  logic      [     31:0] taps_next;
   // register file out of its presetn reset
   logic                  regs_live;
   // superframe start of the word in the input register
   logic                  sof_s1;
-  // jump engine: run finished, and the taps it ran on
-  logic                  tables_done;
-  logic      [     31:0] tables_taps;
+  // jump tables out of their start-up
+  logic                  tables_ready;
   // reinitialization decided after word reinit_seq, applied k_lock(LANES) words later
   logic                  reinit_valid;
   logic      [SEQ_W-1:0] reinit_seq;
@@ -29,12 +29,11 @@ interface trg_cfg_if
       output shadow,
       output shadow_seed_x,
       output shadow_seed_y,
-      output shadow_taps,
       output request,
+      output taps_next,
       output regs_live,
       input sof_s1,
-      input tables_done,
-      input tables_taps,
+      input tables_ready,
       output reinit_valid,
       output reinit_seq
   );
@@ -46,12 +45,11 @@ interface trg_cfg_if
       input shadow,
       input shadow_seed_x,
       input shadow_seed_y,
-      input shadow_taps,
       input request,
+      input taps_next,
       input regs_live,
       output sof_s1,
-      output tables_done,
-      output tables_taps
+      output tables_ready
   );
 
   modport fo(input reinit_valid, input reinit_seq);

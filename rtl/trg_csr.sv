@@ -186,18 +186,40 @@ module trg_csr
   always_ff @(posedge clk) begin
     if (!presetn_q) begin
       shadow        <= CFG_DEFAULT;
-      shadow_taps   <= TAPS_DEFAULT;
       shadow_seed_x <= SEED_X_DEFAULT;
       shadow_seed_y <= SEED_Y_DEFAULT;
     end else if (write_access) begin
       shadow <= shadow_next;
       case (addr)
-        ADDR_LFSR_TAPS: shadow_taps <= merge(shadow_taps, pwdata, pstrb);
         ADDR_SEED_X: shadow_seed_x <= merge(shadow_seed_x, pwdata, pstrb);
         ADDR_SEED_Y: shadow_seed_y <= merge(shadow_seed_y, pwdata, pstrb);
         default: ;
       endcase
     end
+  end
+
+  // shadow taps, and their value after the next edge
+  // The taps of a write are taken from the bus one edge ahead, in its setup
+  // phase, so the jump tables for them are ready one edge after the write.
+  // A transfer held over the edge that completes it writes the same value
+  // again, so it needs no case of its own.
+  logic [DATA_W-1:0] taps_now;
+  logic [DATA_W-1:0] taps_next;
+  logic              taps_coming;
+
+  always_comb begin
+    if (!presetn_q) taps_now = TAPS_DEFAULT;
+    else if (write_access && addr == ADDR_LFSR_TAPS) taps_now = merge(shadow_taps, pwdata, pstrb);
+    else taps_now = shadow_taps;
+  end
+
+  assign taps_coming = psel && pwrite && addr == ADDR_LFSR_TAPS;
+
+  always_ff @(posedge clk) begin
+    shadow_taps <= taps_now;
+    if (!presetn) taps_next <= TAPS_DEFAULT;
+    else if (taps_coming) taps_next <= merge(taps_now, pwdata, pstrb);
+    else taps_next <= taps_now;
   end
 
   // commands
@@ -214,7 +236,7 @@ module trg_csr
   assign cfg.shadow = shadow;
   assign cfg.shadow_seed_x = shadow_seed_x;
   assign cfg.shadow_seed_y = shadow_seed_y;
-  assign cfg.shadow_taps = shadow_taps;
+  assign cfg.taps_next = taps_next;
 
   // commit
   // trg_ingress commits the word in its input register from the same registers,
@@ -223,7 +245,7 @@ module trg_csr
   logic commit_request;
   logic commit_take;
 
-  assign tables_ready = cfg.tables_done && (cfg.tables_taps == shadow_taps);
+  assign tables_ready = cfg.tables_ready;
   assign commit_take  = cfg.sof_s1 && commit_request && tables_ready && rst_n;
   assign cfg.request  = commit_request;
 

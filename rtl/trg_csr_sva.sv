@@ -28,6 +28,7 @@ module trg_csr_sva
     input logic      [31:0]       shadow_seed_x,
     input logic      [31:0]       shadow_seed_y,
     input logic      [31:0]       shadow_taps,
+    input logic      [31:0]       taps_next,
     // slip record queue
     input logic                   slip_push,
     input logic                   slip_pop,
@@ -76,7 +77,9 @@ module trg_csr_sva
   a_setup_access :
   assert property (disable iff (!presetn || !bus_order_checks) psel && !penable |=> psel && penable);
   a_access_stable :
-  assert property (disable iff (!presetn || !bus_order_checks) psel && !penable |=> $stable(transfer));
+  assert property (disable iff (!presetn || !bus_order_checks) psel && !penable |=> $stable(
+      transfer
+  ));
   a_access_done :
   assert property (disable iff (!presetn || !bus_order_checks) psel && penable && pready |=> !penable);
 
@@ -100,20 +103,16 @@ module trg_csr_sva
   a_request_kept :
   assert property (!rst_n && presetn_q && commit_request |=> commit_request);
 
-  // tables ready a fixed number of edges after the last change of the taps or datapath reset
-  logic        [31:0] taps_before;
-  logic               reset_before;
-  logic               table_event;
-  int unsigned        quiet_count;
-  int unsigned        quiet;
+  // tables ready a fixed number of edges after the last reset of either kind
+  logic        reset_before;
+  int unsigned quiet_count;
+  int unsigned quiet;
 
   always_ff @(posedge clk) begin
-    taps_before  <= shadow_taps;
     reset_before <= !rst_n || !presetn_q;
   end
 
-  assign table_event = reset_before || shadow_taps != taps_before;
-  assign quiet = table_event ? 0 : quiet_count;
+  assign quiet = reset_before ? 0 : quiet_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) quiet_count <= 1;
@@ -122,6 +121,18 @@ module trg_csr_sva
 
   a_tables_ready :
   assert property (disable iff (!rst_n) tables_ready == (quiet >= TABLE_CLOCKS));
+
+  // the jump engine reads the taps one edge ahead from a compliant master
+  logic file_reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!presetn_q) file_reset_seen <= 1'b1;
+  end
+
+  a_taps_next :
+  assert property (disable iff (!bus_order_checks) file_reset_seen |=> shadow_taps == $past(
+      taps_next
+  ));
 
   // nothing pending at a datapath reset lands, up to the first record after it
   localparam int WORD_COUNTERS = 5;

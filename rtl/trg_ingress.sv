@@ -26,6 +26,7 @@ module trg_ingress
   localparam logic [POS_W-1:0] POS_STEP = POS_W'(LANES);
   localparam logic [POS_W-1:0] POS_USED = ~POS_W'(LANES - 1);
   localparam int RAW_DEPTH = ST_EST - ST_SLOT;
+  localparam int STATE_W = 32;
 
   typedef logic [1:0][LANES-1:0][SYMBOL_W-1:0] word_sym_t;
   typedef logic [1:0][NSLOT-1:0][1:0] word_pval_t;
@@ -40,6 +41,15 @@ module trg_ingress
     word_pval_t       pval;
     word_sym_t        sym;
   } slot_word_t;
+
+  typedef struct packed {
+    logic             sof;
+    logic             framed;
+    logic             restart;
+    logic [SEQ_W-1:0] seq;
+    word_cfg_t        cfg;
+    logic [LANES-1:0] pilot;
+  } slot_head_t;
 
   typedef struct packed {
     slot_word_t word;
@@ -97,10 +107,10 @@ module trg_ingress
 
   // commit of the word at stage 1
   // trg_csr takes the same decision from the same registers one edge later
-  logic                  tables_ready;
-  logic                  commit_s1;
-  word_cfg_t             cfg_s1;
-  logic      [1:0][31:0] seed_s1;
+  logic                         tables_ready;
+  logic                         commit_s1;
+  word_cfg_t                    cfg_s1;
+  logic      [1:0][STATE_W-1:0] seed_s1;
 
   assign commit_s1 = sof_s1 & cfg.request & tables_ready;
   assign cfg_s1 = commit_s1 ? cfg.shadow : cfg.cfg;
@@ -137,8 +147,8 @@ module trg_ingress
   logic              spacing_is32;
   logic              spacing_is64;
 
-  // Both sets are decoded side by side, so the commit decision, which waits
-  // for the taps compare, selects late in the lane match.
+  // Both sets are decoded side by side, so the commit decision selects late
+  // in the lane match.
   assign grid_s1 = commit_s1 ? grid_of(
       cfg.shadow.spacing, cfg.shadow.offset, pos_s1
   ) : grid_of(
@@ -208,77 +218,40 @@ module trg_ingress
     );
   end
 
-  // pilot codes
-  logic       [    31:0][31:0] engine_matrix;
-  logic       [NROW-1:0][31:0] engine_rows;
-  word_pval_t                  code_s1;
-  word_pval_t                  pval_s1;
-
-  trg_lfsr_jump #(
-      .LANES(LANES)
-  ) u_lfsr_jump (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .regs_live(cfg.regs_live),
-      .taps     (cfg.shadow_taps),
-      .spacing  (cfg.shadow.spacing),
-      .ready    (tables_ready),
-      .done     (cfg.tables_done),
-      .run_taps (cfg.tables_taps),
-      .matrix   (engine_matrix),
-      .rows     (engine_rows)
-  );
-
-  trg_ingress_lfsr #(
-      .LANES(LANES)
-  ) u_lfsr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .word_valid   (valid_s1),
-      .word_sof     (sof_s1),
-      .word_pilots  (slot_valid_s1[0]),
-      .commit       (commit_s1),
-      .seed         (seed_s1),
-      .engine_matrix(engine_matrix),
-      .engine_rows  (engine_rows),
-      .code         (code_s1)
-  );
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < NSLOT; k++) pval_s1[p][k] = slot_valid_s1[k] ? code_s1[p][k] : 2'b00;
-    end
-  end
-
   // slot register, stage 2
-  logic                                             valid_s2;
-  logic                                             cut_after_s2;
-  slot_word_t                                       word_s2;
-  logic       [NSLOT-1:0]                           slot_valid_s2;
-  logic       [NSLOT-1:0][LANE_W-1:0]               slot_lane_s2;
-  logic       [      1:0][ NSLOT-1:0][SYMBOL_W-1:0] slot_rx_s2;
-  logic       [NSLOT-1:0][  CS_W-1:0]               slot_cos_s2;
-  logic       [NSLOT-1:0][  CS_W-1:0]               slot_sin_s2;
+  logic                                              valid_s2;
+  logic                                              commit_s2;
+  logic                                              cut_after_s2;
+  slot_head_t                                        head_s2;
+  word_sym_t                                         sym_s2;
+  logic       [      1:0][STATE_W-1:0]               seed_s2;
+  logic       [NSLOT-1:0]                            slot_valid_s2;
+  logic       [NSLOT-1:0][ LANE_W-1:0]               slot_lane_s2;
+  logic       [      1:0][  NSLOT-1:0][SYMBOL_W-1:0] slot_rx_s2;
+  logic       [NSLOT-1:0][   CS_W-1:0]               slot_cos_s2;
+  logic       [NSLOT-1:0][   CS_W-1:0]               slot_sin_s2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_s2      <= 1'b0;
+      commit_s2     <= 1'b0;
       slot_valid_s2 <= '0;
     end else begin
       valid_s2      <= valid_s1;
+      commit_s2     <= commit_s1;
       slot_valid_s2 <= slot_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    word_s2.sof     <= sof_s1;
-    word_s2.framed  <= framed_s1;
-    word_s2.restart <= restart_s1;
-    word_s2.seq     <= seq_s1;
-    word_s2.cfg     <= cfg_s1;
-    word_s2.pilot   <= pilot_s1;
-    word_s2.pval    <= pval_s1;
-    word_s2.sym     <= sym_s1;
+    head_s2.sof     <= sof_s1;
+    head_s2.framed  <= framed_s1;
+    head_s2.restart <= restart_s1;
+    head_s2.seq     <= seq_s1;
+    head_s2.cfg     <= cfg_s1;
+    head_s2.pilot   <= pilot_s1;
+    sym_s2          <= sym_s1;
+    seed_s2         <= seed_s1;
     for (int k = 0; k < NSLOT; k++) slot_lane_s2[k] <= LANE_W'(slot_lane_s1[k]);
     slot_rx_s2  <= slot_rx_s1;
     slot_cos_s2 <= slot_cos_s1;
@@ -288,16 +261,81 @@ module trg_ingress
   // the next clock decides the cut
   assign cut_after_s2 = valid_s2 & (~valid_s1 | restart_s1);
 
+  // pilot codes at stage 2
+  // The jump tables of taps that change at edge E are ready one edge after E,
+  // so the codes of a word are formed a stage after its commit.
+  logic       [    31:0][STATE_W-1:0] engine_matrix;
+  logic       [NROW-1:0][STATE_W-1:0] engine_rows;
+  word_pval_t                         code_s2;
+  word_pval_t                         pval_s2;
+  slot_word_t                         word_s2;
+
+  trg_lfsr_jump #(
+      .LANES(LANES)
+  ) u_lfsr_jump (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs_live(cfg.regs_live),
+      .taps     (cfg.taps_next),
+      .spacing  (cfg.shadow.spacing),
+      .ready    (tables_ready),
+      .matrix   (engine_matrix),
+      .rows     (engine_rows)
+  );
+
+  assign cfg.tables_ready = tables_ready;
+
+  trg_ingress_lfsr #(
+      .LANES(LANES)
+  ) u_lfsr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .word_valid   (valid_s2),
+      .word_sof     (head_s2.sof),
+      .word_pilots  (slot_valid_s2[0]),
+      .commit       (commit_s2),
+      .seed         (seed_s2),
+      .engine_matrix(engine_matrix),
+      .engine_rows  (engine_rows),
+      .code         (code_s2)
+  );
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < NSLOT; k++) pval_s2[p][k] = slot_valid_s2[k] ? code_s2[p][k] : 2'b00;
+    end
+  end
+
+  assign word_s2 = '{
+          sof: head_s2.sof,
+          framed: head_s2.framed,
+          restart: head_s2.restart,
+          seq: head_s2.seq,
+          cfg: head_s2.cfg,
+          pilot: head_s2.pilot,
+          pval: pval_s2,
+          sym: sym_s2
+      };
+
+  // stage 3, the codes one clock behind the slots
+  slot_word_t word_s3;
+  logic       cut_after_s3;
+
+  always_ff @(posedge clk) begin
+    word_s3      <= word_s2;
+    cut_after_s3 <= cut_after_s2;
+  end
+
   assign pilots.valid = valid_s2;
-  assign pilots.framed = word_s2.framed;
-  assign pilots.restart = word_s2.restart;
+  assign pilots.framed = head_s2.framed;
+  assign pilots.restart = head_s2.restart;
   assign pilots.cut_after = cut_after_s2;
-  assign pilots.seq = word_s2.seq;
-  assign pilots.cfg = word_s2.cfg;
+  assign pilots.seq = head_s2.seq;
+  assign pilots.cfg = head_s2.cfg;
   assign pilots.slot_valid = slot_valid_s2;
   assign pilots.lane = slot_lane_s2;
   assign pilots.rx = slot_rx_s2;
-  assign pilots.pval = word_s2.pval;
+  assign pilots.pval = word_s3.pval;
   assign pilots.cos_theta = slot_cos_s2;
   assign pilots.sin_theta = slot_sin_s2;
 
@@ -305,11 +343,11 @@ module trg_ingress
   raw_word_t raw_in;
   raw_word_t raw_out;
 
-  assign raw_in = '{word: word_s2, cut_after: cut_after_s2};
+  assign raw_in = '{word: word_s3, cut_after: cut_after_s3};
 
   trg_delay #(
       .W    ($bits(raw_word_t)),
-      .DEPTH(RAW_DEPTH)
+      .DEPTH(RAW_DEPTH - 1)
   ) u_raw_delay (
       .clk (clk),
       .din (raw_in),

@@ -69,7 +69,7 @@ module trg_ingress_lfsr
   logic    [1:0][   NROW-1:0] bits;
 
   // The commit word reads the engine tables directly, because the active
-  // copy is only written at the edge that moves it out of the input register.
+  // copy is only written at the edge that moves it out of the slot register.
   assign use_matrix = commit ? engine_matrix : active_matrix;
   assign use_rows   = commit ? engine_rows : active_rows;
 

@@ -6,22 +6,16 @@ module trg_lfsr_jump
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                regs_live,
-    // shadow taps, and the shadow spacing that selects the matrix
+    // the shadow taps as they will stand after the next edge, and the shadow spacing
     input  logic     [              31:0]       taps,
     input  spacing_e                            spacing,
     output logic                                ready,
-    output logic                                done,
-    output logic     [              31:0]       run_taps,
     output logic     [              31:0][31:0] matrix,
     output logic     [2*nslot(LANES)-1:0][31:0] rows
 );
   localparam int STATE_W = 32;
   localparam int NROW = 2 * nslot(LANES);
-  localparam int STEPS_PER_CLOCK = 4;
-  // The rows and the matrix of S = 32 take 16 steps at LANES = 256. Smaller
-  // lane counts run as long, so the ready time is one number at every LANES.
-  localparam int RUN_CLOCKS = 4;
-  localparam int INDEX_W = $clog2(RUN_CLOCKS);
+  localparam int START_CLOCKS = 4;
 
   // two steps per pilot of a pilot-bearing word
   function automatic int jump_steps(int spacing_shift);
@@ -31,9 +25,11 @@ module trg_lfsr_jump
   localparam int STEPS_32 = jump_steps(5);
   localparam int STEPS_64 = jump_steps(6);
   localparam int STEPS_128 = jump_steps(7);
+  localparam int FIRST_STEPS = (STEPS_32 + 1) / 2;
+  localparam int SECOND_STEPS = STEPS_32 - FIRST_STEPS;
 
-  if (NROW > RUN_CLOCKS * STEPS_PER_CLOCK || STEPS_32 > RUN_CLOCKS * STEPS_PER_CLOCK) begin : g_check
-    $error("jump engine run too short for LANES = %0d", LANES);
+  if (NROW > STEPS_32 + 1 || FIRST_STEPS > 8) begin : g_check
+    $error("jump engine stages too short for LANES = %0d", LANES);
   end
 
   typedef logic [STATE_W-1:0][STATE_W-1:0] columns_t;
@@ -49,131 +45,107 @@ module trg_lfsr_jump
     return basis;
   endfunction
 
-  // run control
-  // A run starts after rst_n, after the reset of the register file, and
-  // whenever the shadow taps differ from those of the last run, also in the
-  // middle of a run. The register file reset restarts it even where the taps
-  // keep their value, because the taps of a run after power-up are unknown.
-  logic               running;
-  logic [INDEX_W-1:0] clock_count;
-  logic               start;
-  logic               stepping;
-  logic [INDEX_W-1:0] clock_index;
+  // output row, bit 0 of every column
+  function automatic logic [STATE_W-1:0] low_bits(columns_t column);
+    logic [STATE_W-1:0] row;
+    for (int j = 0; j < STATE_W; j++) row[j] = column[j][0];
+    return row;
+  endfunction
 
-  assign start = (!running && !done) || (run_taps != taps);
-  assign stepping = start || running;
-  assign clock_index = start ? '0 : clock_count;
-  assign ready = done && (run_taps == taps);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !regs_live) begin
-      running     <= 1'b0;
-      done        <= 1'b0;
-      clock_count <= '0;
-    end else if (start) begin
-      running     <= 1'b1;
-      done        <= 1'b0;
-      clock_count <= INDEX_W'(1);
-    end else if (running) begin
-      clock_count <= clock_count + 1'b1;
-      if (clock_count == INDEX_W'(RUN_CLOCKS - 1)) begin
-        running <= 1'b0;
-        done    <= 1'b1;
-      end
-    end
-  end
+  // start-up
+  // The stages hold the tables of the shadow taps two clocks after either
+  // reset. Ready waits four, the start-up time of TABLES_READY at every LANES.
+  logic [START_CLOCKS-1:0] filled;
+  // start-up under way, for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    running;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (start) run_taps <= taps;
+    if (!rst_n || !regs_live) filled <= '0;
+    else filled <= {filled[START_CLOCKS-2:0], 1'b1};
   end
 
-  // four steps per clock
-  // chain[k] holds the columns after 4 * clock_index + k steps, one basis
-  // vector per column, so bit 0 of every column gives an output row
-  columns_t                     column;
-  columns_t [STEPS_PER_CLOCK:0] chain;
-  logic     [      STATE_W-1:0] step_taps;
+  assign ready   = filled[START_CLOCKS-1];
+  assign running = !ready;
 
-  assign step_taps = start ? taps : run_taps;
+  // stage 1, the first half of the steps
+  // chain_1[k] holds the columns after k steps, one basis vector per column
+  columns_t [FIRST_STEPS:0] chain_1;
 
   always_comb begin
     columns_t state;
-    state = start ? identity() : column;
-    chain[0] = state;
-    for (int k = 1; k <= STEPS_PER_CLOCK; k++) begin
-      for (int j = 0; j < STATE_W; j++) state[j] = lfsr_step(state[j], step_taps);
-      chain[k] = state;
+    state = identity();
+    chain_1[0] = state;
+    for (int k = 1; k <= FIRST_STEPS; k++) begin
+      for (int j = 0; j < STATE_W; j++) state[j] = lfsr_step(state[j], taps);
+      chain_1[k] = state;
     end
   end
 
-  // output rows, the same prefix for every spacing
+  logic     [    STATE_W-1:0]              taps_1;
+  columns_t                                column_1;
+  logic     [FIRST_STEPS-1:0][STATE_W-1:0] rows_1;
+
   always_ff @(posedge clk) begin
-    if (stepping) begin
-      for (int t = 0; t < NROW; t++) begin
-        if (clock_index == INDEX_W'(t / STEPS_PER_CLOCK)) begin
-          for (int j = 0; j < STATE_W; j++) rows[t][j] <= chain[t%STEPS_PER_CLOCK][j][0];
-        end
-      end
-    end
+    taps_1   <= taps;
+    column_1 <= chain_1[FIRST_STEPS];
+    for (int t = 0; t < FIRST_STEPS; t++) rows_1[t] <= low_bits(chain_1[t]);
   end
 
-  // matrices, snapshots of the run
-  // The columns stop at the matrix of S = 32, the longest jump. The shorter
-  // jumps are kept only where they differ from it.
-  function automatic int column_steps(int clock);
-    int left = STEPS_32 - clock * STEPS_PER_CLOCK;
-    return (left > STEPS_PER_CLOCK) ? STEPS_PER_CLOCK : (left > 0) ? left : 0;
-  endfunction
-
-  columns_t column_next;
+  // stage 2, the remaining steps
+  columns_t [SECOND_STEPS:0] chain_2;
 
   always_comb begin
-    column_next = column;
-    for (int c = 0; c < RUN_CLOCKS; c++) begin
-      if (clock_index == INDEX_W'(c)) column_next = chain[column_steps(c)];
+    columns_t state;
+    state = column_1;
+    chain_2[0] = state;
+    for (int k = 1; k <= SECOND_STEPS; k++) begin
+      for (int j = 0; j < STATE_W; j++) state[j] = lfsr_step(state[j], taps_1);
+      chain_2[k] = state;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stepping) column <= column_next;
+  // output rows
+  for (genvar t = 0; t < NROW; t++) begin : g_row
+    if (t < FIRST_STEPS) begin : g_early
+      always_ff @(posedge clk) rows[t] <= rows_1[t];
+    end else begin : g_late
+      always_ff @(posedge clk) rows[t] <= low_bits(chain_2[t-FIRST_STEPS]);
+    end
   end
 
+  // matrices of the spacings of 64 and 128, kept from stage 1 where their
+  // jump ends there
   columns_t column_64;
   columns_t column_128;
 
-  if (STEPS_64 == STEPS_32) begin : g_same_64
-    assign column_64 = column;
-  end else begin : g_snap_64
-    localparam int CLOCK = (STEPS_64 - 1) / STEPS_PER_CLOCK;
-
-    always_ff @(posedge clk) begin
-      if (stepping && clock_index == INDEX_W'(CLOCK)) begin
-        column_64 <= chain[STEPS_64-CLOCK*STEPS_PER_CLOCK];
-      end
-    end
+  if (STEPS_64 < FIRST_STEPS) begin : g_early_64
+    always_ff @(posedge clk) column_64 <= chain_1[STEPS_64];
+  end else begin : g_late_64
+    assign column_64 = chain_2[STEPS_64-FIRST_STEPS];
   end
 
-  if (STEPS_128 == STEPS_32) begin : g_same_128
-    assign column_128 = column;
-  end else begin : g_snap_128
-    localparam int CLOCK = (STEPS_128 - 1) / STEPS_PER_CLOCK;
-
-    always_ff @(posedge clk) begin
-      if (stepping && clock_index == INDEX_W'(CLOCK)) begin
-        column_128 <= chain[STEPS_128-CLOCK*STEPS_PER_CLOCK];
-      end
-    end
+  if (STEPS_128 < FIRST_STEPS) begin : g_early_128
+    always_ff @(posedge clk) column_128 <= chain_1[STEPS_128];
+  end else begin : g_late_128
+    assign column_128 = chain_2[STEPS_128-FIRST_STEPS];
   end
 
-  // matrix of the shadow spacing, state bit i of the jumped word is row i
+  // The matrix is kept for the shadow spacing only. That is the spacing of a
+  // word that commits at the edge before, the only word that reads it.
   columns_t selected;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     case (spacing)
-      SPACING_32: selected = column;
-      SPACING_64: selected = column_64;
-      default: selected = column_128;
+      SPACING_32: selected <= chain_2[SECOND_STEPS];
+      SPACING_64: selected <= column_64;
+      default: selected <= column_128;
     endcase
+  end
+
+  // state bit i of the jumped word is row i
+  always_comb begin
     for (int i = 0; i < STATE_W; i++) begin
       for (int j = 0; j < STATE_W; j++) matrix[i][j] = selected[j][i];
     end

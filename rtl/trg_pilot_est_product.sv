@@ -24,21 +24,20 @@ module trg_pilot_est_product
   logic signed [SYM_W-1:0] rx_q;
   logic signed [ROT_W-1:0] rot_i;
   logic signed [ROT_W-1:0] rot_q;
-  logic        [      1:0] code_rot;
 
   assign rx_i = rx[SYM_W-1:0];
   assign rx_q = rx[2*SYM_W-1:SYM_W];
 
   // received pilot rotated by the NCO phase, r * (C - jS)
   always_ff @(posedge clk) begin
-    rot_i    <= ROT_W'(rx_i) * ROT_W'(cos_theta) + ROT_W'(rx_q) * ROT_W'(sin_theta);
-    rot_q    <= ROT_W'(rx_q) * ROT_W'(cos_theta) - ROT_W'(rx_i) * ROT_W'(sin_theta);
-    code_rot <= code;
+    rot_i <= ROT_W'(rx_i) * ROT_W'(cos_theta) + ROT_W'(rx_q) * ROT_W'(sin_theta);
+    rot_q <= ROT_W'(rx_q) * ROT_W'(cos_theta) - ROT_W'(rx_i) * ROT_W'(sin_theta);
   end
 
   // times conj(p), where bit 0 negates the I sign and bit 1 the Q sign
+  // the code arrives a clock after rx, with the rotated symbol
   always_ff @(posedge clk) begin
-    prod_i <= signed_sum(PROD_W'(rot_i), code_rot[0], PROD_W'(rot_q), code_rot[1]);
-    prod_q <= signed_sum(PROD_W'(rot_q), code_rot[0], PROD_W'(rot_i), !code_rot[1]);
+    prod_i <= signed_sum(PROD_W'(rot_i), code[0], PROD_W'(rot_q), code[1]);
+    prod_q <= signed_sum(PROD_W'(rot_q), code[0], PROD_W'(rot_i), !code[1]);
   end
 endmodule

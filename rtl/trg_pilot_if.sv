@@ -5,19 +5,20 @@ interface trg_pilot_if
 );
   localparam int NSLOT = nslot(LANES);
 
-  logic                                  valid;
-  logic                                  framed;
-  logic                                  restart;
-  logic                                  cut_after;
-  logic      [SEQ_W-1:0]                 seq;
-  word_cfg_t                             cfg;
+  logic                                          valid;
+  logic                                          framed;
+  logic                                          restart;
+  logic                                          cut_after;
+  logic      [SEQ_W-1:0]                         seq;
+  word_cfg_t                                     cfg;
   // pilot slots: received symbol {Q, I}, known code {b1, b0}, lane, NCO cos and sin
-  logic      [NSLOT-1:0]                 slot_valid;
-  logic      [NSLOT-1:0][7:0]            lane;
-  logic      [1:0][NSLOT-1:0][2*SYM_W-1:0] rx;
-  logic      [1:0][NSLOT-1:0][1:0]       pval;
-  logic      [NSLOT-1:0][CS_W-1:0]       cos_theta;
-  logic      [NSLOT-1:0][CS_W-1:0]       sin_theta;
+  // pval is one clock behind the other members
+  logic      [NSLOT-1:0]                         slot_valid;
+  logic      [NSLOT-1:0][      7:0]              lane;
+  logic      [      1:0][NSLOT-1:0][2*SYM_W-1:0] rx;
+  logic      [      1:0][NSLOT-1:0][        1:0] pval;
+  logic      [NSLOT-1:0][ CS_W-1:0]              cos_theta;
+  logic      [NSLOT-1:0][ CS_W-1:0]              sin_theta;
 
   modport src(
       output valid,

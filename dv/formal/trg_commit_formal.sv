@@ -53,9 +53,7 @@ module trg_commit_formal
     sof_word       <= rst_n && in_valid && in_sof;
   end
 
-  // jump table timer, edges since the last change of the shadow taps, register file reset or
-  // datapath reset
-  logic [       31:0] taps_before;
+  // jump table timer, edges since the last register file reset or datapath reset
   logic               reset_before;
   logic               file_reset_before;
   logic               table_event;
@@ -63,16 +61,35 @@ module trg_commit_formal
   logic [SINCE_W-1:0] since;
   logic               tables_ready;
 
-  assign table_event = reset_before || file_reset_before || dut.u_csr.shadow_taps != taps_before;
+  assign table_event = reset_before || file_reset_before;
   assign since = table_event ? '0 : since_count;
   assign tables_ready = since >= SINCE_W'(TABLE_CLOCKS);
 
   always_ff @(posedge clk) begin
-    taps_before  <= dut.u_csr.shadow_taps;
     reset_before <= !rst_n;
     file_reset_before <= !presetn_before;
     if (since != '1) since_count <= since + 1'b1;
     else since_count <= since;
+  end
+
+  // bus order at each edge
+  // The jump engine reads the taps of a write one edge ahead, so its taps are
+  // checked only across edges at which the master keeps to the protocol.
+  logic [48:0] transfer;
+  logic [48:0] transfer_before;
+  logic        open_before;
+  logic        bus_kept;
+  logic        kept;
+  logic [31:0] taps_next_before;
+
+  assign transfer = {paddr, pwrite, pwdata, pstrb};
+  assign bus_kept = open_before ? psel && penable && transfer == transfer_before : !penable;
+
+  always_ff @(posedge clk) begin
+    transfer_before  <= transfer;
+    open_before      <= psel && !(penable && pready);
+    kept             <= bus_kept;
+    taps_next_before <= dut.u_csr.taps_next;
   end
 
   // reference request bit and commit
@@ -131,15 +148,16 @@ module trg_commit_formal
     if (file_started) a_request_state : assert (dut.u_csr.commit_request == pending);
   end
 
-  // The request bit is compared directly, because its read path through PRDATA would pull the
-  // whole datapath into the proof. The engine state is compared so that induction closes.
   always_comb begin
-    if (started && !table_event) begin
-      a_engine_running :
-      assert (tables_ready || (dut.u_ingress.u_lfsr_jump.running &&
-          dut.u_ingress.u_lfsr_jump.clock_count == 2'(since) &&
-          dut.u_ingress.u_lfsr_jump.run_taps == dut.u_csr.shadow_taps));
-      a_engine_done : assert (!tables_ready || !dut.u_ingress.u_lfsr_jump.running);
+    if (file_started && kept) a_taps_next : assert (taps_next_before == dut.u_csr.shadow_taps);
+  end
+
+  // The request bit is compared directly, because its read path through PRDATA would pull the
+  // whole datapath into the proof. The start-up state is compared so that induction closes.
+  for (genvar k = 0; k < TABLE_CLOCKS; k++) begin : g_start
+    always_comb begin
+      if (started)
+        a_engine_start : assert (dut.u_ingress.u_lfsr_jump.filled[k] == (since > SINCE_W'(k)));
     end
   end
 endmodule

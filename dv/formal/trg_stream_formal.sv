@@ -38,7 +38,7 @@ module trg_stream_formal
   logic [LATENCY-1:0]            expect_valid;
   logic [LATENCY-1:0]            expect_sof;
   logic [LATENCY-1:0][SEQ_W-1:0] expect_seq;
-  logic [SEQ_W-1:0]              in_count;
+  logic [  SEQ_W-1:0]            in_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,17 +102,24 @@ module trg_stream_formal
   logic [LAST:1][SEQ_W-1:0] stage_seq;
 
   assign stage_valid[1] = dut.u_ingress.valid_s1;
-  assign stage_sof[1]   = dut.u_ingress.sof_s1;
-  assign stage_seq[1]   = dut.u_ingress.seq_s1;
+  assign stage_sof[1] = dut.u_ingress.sof_s1;
+  assign stage_seq[1] = dut.u_ingress.seq_s1;
   assign stage_valid[2] = dut.u_ingress.valid_s2;
-  assign stage_sof[2]   = dut.u_ingress.word_s2.sof;
-  assign stage_seq[2]   = dut.u_ingress.word_s2.seq;
+  assign stage_sof[2] = dut.u_ingress.word_s2.sof;
+  assign stage_seq[2] = dut.u_ingress.word_s2.seq;
+
+  // the raw line starts with the code register of stage 3
+  assign stage_sof[ST_SLOT+1] = dut.u_ingress.word_s3.sof;
+  assign stage_seq[ST_SLOT+1] = dut.u_ingress.word_s3.seq;
 
   for (genvar i = 0; i < RAW_DEPTH; i++) begin : g_raw
-    localparam int S = ST_SLOT + 1 + i;
-    assign stage_valid[S] = dut.u_ingress.u_raw_valid.g_regs.stage[i];
-    assign stage_sof[S]   = dut.u_ingress.u_raw_delay.g_regs.stage[i][RAW_SOF];
-    assign stage_seq[S]   = dut.u_ingress.u_raw_delay.g_regs.stage[i][RAW_SEQ+:SEQ_W];
+    assign stage_valid[ST_SLOT+1+i] = dut.u_ingress.u_raw_valid.g_regs.stage[i];
+  end
+
+  for (genvar i = 0; i < RAW_DEPTH - 1; i++) begin : g_raw_word
+    localparam int S = ST_SLOT + 2 + i;
+    assign stage_sof[S] = dut.u_ingress.u_raw_delay.g_regs.stage[i][RAW_SOF];
+    assign stage_seq[S] = dut.u_ingress.u_raw_delay.g_regs.stage[i][RAW_SEQ+:SEQ_W];
   end
 
   for (genvar i = 0; i < INTERP_DEPTH; i++) begin : g_interp
@@ -141,7 +148,7 @@ module trg_stream_formal
   localparam int SYM_BITS = 2 * LANES * 2 * SYM_W;
 
   logic [ST_EST-1:0][SYM_BITS-1:0] expect_sym;
-  logic [ST_EST:1][SYM_BITS-1:0]   stage_sym;
+  logic [  ST_EST:1][SYM_BITS-1:0] stage_sym;
 
   always_ff @(posedge clk) begin
     expect_sym <= {expect_sym[ST_EST-2:0], in_data};
@@ -150,8 +157,10 @@ module trg_stream_formal
   assign stage_sym[1] = dut.u_ingress.sym_s1;
   assign stage_sym[2] = dut.u_ingress.word_s2.sym;
 
-  for (genvar i = 0; i < RAW_DEPTH; i++) begin : g_raw_sym
-    assign stage_sym[ST_SLOT+1+i] = dut.u_ingress.u_raw_delay.g_regs.stage[i][1+:SYM_BITS];
+  assign stage_sym[ST_SLOT+1] = dut.u_ingress.word_s3.sym;
+
+  for (genvar i = 0; i < RAW_DEPTH - 1; i++) begin : g_raw_sym
+    assign stage_sym[ST_SLOT+2+i] = dut.u_ingress.u_raw_delay.g_regs.stage[i][1+:SYM_BITS];
   end
 
   // slip records branch off after the blind phase search
@@ -189,12 +198,14 @@ module trg_stream_formal
       a_expect_sof : assert ((expect_sof & ~expect_valid) == '0);
       a_seq_count : assert (dut.u_ingress.seq_next == in_count);
       a_last_valid : assert (dut.u_comp.valid_last == expect_valid[LATENCY-2]);
-      a_last_sof : assert (!dut.u_comp.valid_last || dut.u_comp.header_last.sof == expect_sof[LATENCY-2]);
+      a_last_sof :
+      assert (!dut.u_comp.valid_last || dut.u_comp.header_last.sof == expect_sof[LATENCY-2]);
     end
   end
 
   always_comb begin
-    if (started) a_raw_sym : assert (!dut.raw_word.valid || dut.raw_word.sym == expect_sym[ST_EST-1]);
+    if (started)
+      a_raw_sym : assert (!dut.raw_word.valid || dut.raw_word.sym == expect_sym[ST_EST-1]);
   end
 
   for (genvar s = 1; s <= ST_EST; s++) begin : g_sym_stage

@@ -2,7 +2,7 @@ module trg_csr_flat
   import trg_pkg::*;
   import trg_flat_pkg::*;
 #(
-    localparam int IN_W  = 12 + 3 + 32 + 4 + 3 + 2 + 32 + 1 + NCO_W + 1 + SEQ_W + 2 * 4 + 2 * 10
+    localparam int IN_W  = 12 + 3 + 32 + 4 + 3 + 2 + 1 + NCO_W + 1 + SEQ_W + 2 * 4 + 2 * 10
         + 2 + CFG_W + SEQ_W + 5 + 2 * POW_W + SEQ_W,
     localparam int OUT_W = 32 + 2 + 2 * CFG_W + 5 * 32 + 1 + 1 + 1 + SEQ_W + 1
 ) (
@@ -40,8 +40,7 @@ module trg_csr_flat
     pstrb,
     pprot,
     cfg.sof_s1,
-    cfg.tables_done,
-    cfg.tables_taps,
+    cfg.tables_ready,
     stat.framed,
     stat.freq,
     stat.slip_valid,
@@ -87,8 +86,8 @@ module trg_csr_flat
       cfg.shadow,
       cfg.shadow_seed_x,
       cfg.shadow_seed_y,
-      cfg.shadow_taps,
       cfg.request,
+      cfg.taps_next,
       cfg.regs_live,
       cfg.reinit_valid,
       cfg.reinit_seq,

@@ -4,7 +4,7 @@ module trg_ingress_flat
 #(
     parameter  int LANES = 256,
     localparam int IN_W  = 2 + 2 * LANES * 16 + 2 * CFG_W + 5 * 32 + 1 + 1 + LANES * PH_W,
-    localparam int OUT_W = 2 + 32 + 1 + SEQ_W + 1 + pilot_bits(LANES) + word_bits(LANES, SYM_W)
+    localparam int OUT_W = 2 + 1 + SEQ_W + 1 + pilot_bits(LANES) + word_bits(LANES, SYM_W)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -39,8 +39,8 @@ module trg_ingress_flat
     cfg.shadow,
     cfg.shadow_seed_x,
     cfg.shadow_seed_y,
-    cfg.shadow_taps,
     cfg.request,
+    cfg.taps_next,
     cfg.regs_live,
     nco.lane_phase_early
   } = in_q;
@@ -63,8 +63,7 @@ module trg_ingress_flat
   always_ff @(posedge clk) begin
     out_bits <= {
       cfg.sof_s1,
-      cfg.tables_done,
-      cfg.tables_taps,
+      cfg.tables_ready,
       nco.acc_valid,
       nco.acc_seq,
       stat.framed,
