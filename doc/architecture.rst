@@ -83,10 +83,11 @@ registers advance only on valid words.
      - Input register, commit, lane phases of the word
    * - 2
      - trg_ingress
-     - Pilot slots, LFSR codes, cosine and sine at the slots
+     - Pilot slots, cosine and sine at the slots
    * - 3 to 11
-     - trg_pilot_est
-     - Products (2), pair and polarization sums (1), CORDIC (6)
+     - trg_ingress at 3, trg_pilot_est
+     - LFSR codes beside the first product stage, products (2), pair and
+       polarization sums (1), CORDIC (6)
    * - 12, 13
      - trg_pilot_est, trg_fo_track
      - Unwrap and slope error beside the payload path, loop update
@@ -118,15 +119,22 @@ output stage.
 
 Configuration travels with the word. A superframe-start word in the input
 register of trg_ingress commits when the commit request of trg_csr is set and
-the LFSR jump tables for the shadow taps are ready, and it takes the shadow
-set. trg_csr takes the same decision from the same registers one edge later
+the datapath is out of its reset start-up, and it takes the shadow set. Both
+conditions are registers, so the decision adds one gate in front of the slot
+logic. trg_csr takes the same decision from the same registers one edge later
 and copies the shadow set to the active set, which the later words take.
-The jump engine runs 32 LFSRs side by side, one per basis vector, four steps
-per clock. One run of four clocks builds the output rows and the 32 x 32 jump
-matrices of all three spacings, so each state and pilot bit of the next word
-is one 32-input XOR. The engine starts a run by itself after ``rst_n`` and
-whenever the shadow taps differ from those of its last run, so a change of
-spacing or any other mode field never waits for it.
+The LFSR codes of a word are formed one stage after the commit, in the slot
+register, and reach trg_pilot_est one clock after the slots, where the first
+product stage takes them. The jump engine runs 32 LFSRs side by side, one per
+basis vector, as a pipeline of two stages of up to eight steps each. It
+builds the output rows and the 32 x 32 jump matrix of the shadow spacing, so
+each state and pilot bit of a word is one 32-input XOR. trg_csr hands the
+engine the shadow taps one edge ahead, taken from the bus in the cycle before
+an LFSR_TAPS write completes, so the tables for the taps after edge E are
+ready from edge E + 1 on, when the word that commits at E reaches the slot
+register. A commit word reads the engine tables, and trg_ingress keeps a copy
+for the later words of its set. No write to a mode register, LFSR_TAPS
+included, delays a commit.
 
 The coarse symbols travel through trg_bps with the word, so trg_comp receives
 them at the fine-index stage and runs its multiply while trg_slip decides the

@@ -253,13 +253,12 @@ Resets
    * - ``rst_n``
      - Clears every valid bit, so the words inside are discarded and never
        appear at the output. Clears the sequence number, the framing state,
-       the NCO, the loop, all context, the lock state machine and the LFSR
-       jump engine, and loads the documented defaults into the active
-       register set and the active jump tables. The jump engine then
-       computes the tables for the shadow taps again (see Commit). While it
-       is asserted ``in_valid`` is ignored and ``out_valid`` is low. The
-       superframe in progress is not resumed, and words stay unframed until
-       the next superframe start. The APB port keeps working. The shadow
+       the NCO, the loop, all context and the lock state machine, and loads
+       the documented defaults into the active register set and the active
+       jump tables. TABLES_READY then restarts its start-up (see Commit).
+       While it is asserted ``in_valid`` is ignored and ``out_valid`` is
+       low. The superframe in progress is not resumed, and words stay
+       unframed until the next superframe start. The APB port keeps working. The shadow
        set, a pending commit request, the counters, their snapshot and the
        power registers keep their values. Note that the active set then differs
        from the shadow set until the next commit.
@@ -269,8 +268,8 @@ Resets
        their snapshot and the power registers. ``pready`` is low meanwhile,
        so no transfer completes at an edge at which the register file takes
        its reset. It does not touch the active register set, the datapath,
-       STATUS.LOCK, STATUS.FRAMED or FREQ. The jump tables are computed
-       again after the reset of the register file (see Commit).
+       STATUS.LOCK, STATUS.FRAMED or FREQ. TABLES_READY restarts its
+       start-up after the reset of the register file (see Commit).
 
 Both resets must be applied after power-up, because no control register has
 an initial value. A reset of one clock is enough.
@@ -325,9 +324,11 @@ set ``pslverr``. A write to a read-write register writes each byte whose
 
 The block does not track the phases of a transfer. Every edge at which
 ``psel``, ``penable`` and ``pready`` are high completes a transfer with the
-``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` present at that edge, and
-nothing is sampled in the setup phase. Bus sequences outside the APB4
-protocol therefore have the following outcomes.
+``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` present at that edge. Only
+the jump tables for LFSR_TAPS are formed from the bus one edge ahead, from
+any cycle in which ``psel`` is high with ``pwrite`` and the LFSR_TAPS
+address (see Commit). Bus sequences outside the APB4 protocol therefore have
+the following outcomes.
 
 .. list-table::
    :header-rows: 1
@@ -349,10 +350,19 @@ protocol therefore have the following outcomes.
        through a commit taken during the hold, which commits the set a
        second time at a later superframe start. A held write to MODE or
        LFSR_TAPS writes the same value again, so the shadow taps change at
-       most at the first edge and the jump tables are computed once.
+       most at the first edge.
    * - ``paddr``, ``pwrite``, ``pwdata`` or ``pstrb`` changed between the
        setup and the access phase
      - The transfer uses the values at the edge at which it completes.
+   * - A write that changes LFSR_TAPS at edge E without the same transfer
+       on the bus in the cycle before E, or a write to LFSR_TAPS in the
+       cycle before E that does not complete at E
+     - A word that commits at E takes its pilot codes, and the later words
+       of its set theirs, from the taps that the transfer of the cycle
+       before E would have written at E, or from the shadow taps after
+       E - 1 if that cycle held no write to LFSR_TAPS. The shadow and
+       active sets take their values as usual. A commit at any other edge
+       is not affected.
 
 The bus master must therefore follow the APB4 protocol. Every access phase
 must follow a setup phase with ``penable`` low, ``psel`` must stay high
@@ -367,14 +377,14 @@ Offsets are byte addresses, and the register header
 ``include/trg_cpe_regs.h`` gives the same offsets and fields to software.
 The mode registers from MODE to SLIP form the
 shadow set. Software writes them and then writes COMMIT, and the set is copied
-to the active set at the next superframe start at which the jump tables are
-ready, as described under Commit. Reads of the mode registers return the
-shadow value, and the active set cannot be read.
+to the active set at the next superframe start, as described under Commit.
+Reads of the mode registers return the shadow value, and the active set
+cannot be read.
 
 The reset column gives the value after both resets. ``presetn`` alone resets
 every register except STATUS.LOCK, STATUS.FRAMED and FREQ, which belong to the
-datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 after
-either reset until the jump tables are ready (see Commit).
+datapath and read 0 after ``rst_n``. STATUS.TABLES_READY reads 0 for four
+edges after either reset (see Commit).
 
 .. list-table::
    :header-rows: 1
@@ -407,9 +417,9 @@ either reset until the jump tables are ready (see Commit).
      - 0x00000000
      - Bit 0 LOCK, the state of the lock state machine after the last word
        whose register effects have taken place (see Counters). Bit 1
-       COMMIT_PENDING. Bit 2 TABLES_READY, the jump tables for the shadow
-       taps are ready (see Commit). Bit 3 FRAMED, a superframe start has
-       been received since the datapath reset.
+       COMMIT_PENDING. Bit 2 TABLES_READY, the datapath is out of its reset
+       start-up and can commit (see Commit). Bit 3 FRAMED, a superframe
+       start has been received since the datapath reset.
    * - 0x00C
      - FREQ
      - RO
@@ -617,24 +627,28 @@ The commit request bit is set by a write of 1 to CTRL.COMMIT and reads as
 STATUS.COMMIT_PENDING. A superframe-start word accepted at edge E commits
 when, after edge E, the request is set and TABLES_READY is 1. The word
 carries the shadow set as it stands after edge E, including a write that
-completes at E, with the jump tables of the shadow taps. At edge E + 1 the
-active set takes the values that the word carries, and every later word
-carries the active set. The request clears at E + 1 unless a write of COMMIT
-completes there too. CTRL.COMMIT, STATUS.COMMIT_PENDING and the active set
-therefore change at E + 1. A superframe start without a request commits
-nothing. A commit always restarts context at its word.
+completes at E. Its pilot codes and those of every later word up to the next
+commit follow the shadow LFSR_TAPS as they stand after E, also where the
+taps changed at E. At edge E + 1 the active set takes the values that the
+word carries, and every later word carries the active set. The request
+clears at E + 1 unless a write of COMMIT completes there too. CTRL.COMMIT,
+STATUS.COMMIT_PENDING and the active set therefore change at E + 1. A
+superframe start without a request commits nothing. A commit always
+restarts context at its word.
 
-The jump tables depend on the shadow LFSR_TAPS only. The jump engine computes
-the tables of all three spacings in one run, and starts a run by itself after
-``rst_n``, after the reset of the register file, and whenever the shadow taps
-differ from the taps of its last run. With e the last edge at which the
-shadow taps changed value, the register file took its reset or ``rst_n`` was
-sampled low, TABLES_READY reads 0 after edges e to e + 3 and 1 from edge
-e + 4 on, at every LANES. The first word that can commit on new taps is
-therefore the superframe-start word accepted at e + 4. Writes to MODE, and
-writes to LFSR_TAPS that leave its value unchanged, do not affect
-TABLES_READY. After a datapath reset no word accepted at edges e + 1 to
-e + 3 commits, and a superframe start there leaves a pending request pending.
+TABLES_READY covers the start-up after a reset only. With e the last edge at
+which the register file took its reset or ``rst_n`` was sampled low,
+TABLES_READY reads 0 after edges e to e + 3 and 1 from edge e + 4 on, at
+every LANES. Writes to LFSR_TAPS and to the other mode registers do not
+affect it, so no write delays a commit. After a datapath reset no word
+accepted at edges e + 1 to e + 3 commits, and a superframe start there
+leaves a pending request pending.
+
+The jump tables for the shadow taps are formed from the transfer that is on
+the bus in the cycle before the edge at which an LFSR_TAPS write completes,
+which the APB4 protocol holds stable. A master outside the protocol can
+therefore give a word that commits at that edge the tables of other taps
+(see APB4 protocol).
 
 Requests that meet
 ------------------
@@ -653,13 +667,12 @@ commit at E is one taken by the word accepted there.
    * - Write to a mode register completing at E + 1, after a commit at E
      - The active set takes the value from before the write, which the
        word carries, and the write lands in the shadow set.
-   * - Write to MODE at E or earlier while a request is pending
-     - The commit is not delayed, because the tables of every spacing are
-       ready together.
-   * - Write to LFSR_TAPS with a new value completing at E, a request pending
-     - TABLES_READY reads 0 after E, so the word does not commit. The
-       request stays pending until a superframe start at which the tables
-       for the new taps are ready.
+   * - Write to any mode register, LFSR_TAPS included, at E or earlier
+       while a request is pending
+     - The commit is not delayed.
+   * - Write to LFSR_TAPS completing at E + 1, after a commit at E
+     - The word and the later words of its set keep the taps from before
+       the write, and the written taps take effect at the next commit.
    * - Read completing at E + 1, after a commit at E
      - The read returns the value from before the edge, so CTRL.COMMIT and
        STATUS.COMMIT_PENDING still read 1. The mode registers read the
@@ -669,14 +682,13 @@ commit at E is one taken by the word accepted there.
        after E, and the request then clears at E + 1.
    * - Write of COMMIT completing at E + 1, after a commit at E
      - The commit is taken and the request stays set, so the set is
-       committed again at the next superframe start at which the tables are
-       ready.
+       committed again at the next superframe start.
    * - ``rst_n`` sampled low at E, a request pending
      - The reset wins, so the word is not accepted and nothing is
        committed. The active set takes the defaults and the request stays
        pending.
    * - ``rst_n`` sampled low at E + 1, after the word at E met a pending
-       request and ready tables
+       request with TABLES_READY at 1
      - The word is discarded, so nothing is committed. The active set takes
        the defaults, the request stays pending and the superframe counter
        counts the word.
