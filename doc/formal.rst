@@ -41,7 +41,8 @@ symbols). These stage assertions are checked like the others.
    * - ``commit``
      - ``trg_top``
      - Commit only at an accepted superframe start, the set the word
-       carries, reset cases, request bit, jump table timing
+       carries, reset cases, request bit, start-up timing, taps handed to
+       the jump engine
      - smtbmc yices, k-induction, depth 3
      - 19 s
 
@@ -128,7 +129,8 @@ The harness drives ``trg_top`` with free APB, stream and reset inputs and
 keeps its own commit request bit, set by a completed write of 1 to
 CTRL.COMMIT, cleared by the register file reset one edge after ``presetn``
 and by a commit, and kept through a datapath reset. It also counts the edges
-since the last change of the shadow taps or datapath reset. The active set is
+since the last register file or datapath reset, and marks the edges at which
+the master keeps to the APB4 protocol. The active set is
 the active mode registers with both LFSR seeds. The register file reset lands
 at the second edge, so the request bit is compared from then on.
 
@@ -141,7 +143,7 @@ at the second edge, so the request bit is compared from then on.
    * - ``a_commit_word``
      - trg_ingress commits the word in its input register exactly when that
        word was accepted as a superframe start, the request is set and the
-       jump tables are ready.
+       start-up after the last reset is over.
    * - ``a_word_set``
      - A word leaving the input register carries the shadow set if it
        committed and the active set otherwise.
@@ -160,8 +162,14 @@ at the second edge, so the request bit is compared from then on.
        superframe start was accepted at the edge before.
    * - ``a_tables_ready``
      - TABLES_READY, as trg_ingress and trg_csr each form it, is 1 exactly
-       from four edges after the last change of the shadow taps or datapath
-       reset.
+       from four edges after the last register file or datapath reset.
+   * - ``a_taps_next``
+     - After an edge at which the master kept to the protocol, the shadow
+       taps equal the taps that trg_csr handed to the jump engine before
+       that edge. The master keeps to the protocol when a transfer left
+       open at the edge before is in its access phase with the same
+       address, direction, data and strobes, and ``penable`` is low
+       otherwise.
 
 Fault checks
 ------------
@@ -220,7 +228,7 @@ clock at which the first assertion failed. Each fault was found.
      - ``a_commit_word``
      - 5
    * - commit
-     - ``trg_ingress``: commit while the jump tables are not ready
+     - ``trg_ingress``: commit during the start-up
      - ``a_commit_word``
      - 3
    * - commit
@@ -248,17 +256,13 @@ clock at which the first assertion failed. Each fault was found.
      - ``a_request_state``
      - 3
    * - commit
-     - ``trg_lfsr_jump``: runs of five clocks
+     - ``trg_lfsr_jump``: ready after three clocks
      - ``a_tables_ready``
      - 5
    * - commit
-     - ``trg_lfsr_jump``: no new run on a change of the taps
-     - ``a_tables_ready``
-     - 5
-   * - commit
-     - ``trg_lfsr_jump``: ready without the taps compare
-     - ``a_commit_word``
-     - 5
+     - ``trg_csr``: taps handed on only in the access phase
+     - ``a_taps_next``
+     - 3
 
 Not proved
 ----------
