@@ -31,22 +31,22 @@ symbols). These stage assertions are checked like the others.
      - ``trg_delay`` and ``trg_valid_delay`` at DEPTH = 9, 22, 66, 67 and 69
      - Delay-line ordering, no word lost or duplicated
      - smtbmc yices, k-induction, depth 3
-     - 18 s
+     - 15 s
    * - ``stream``
      - ``trg_top``
      - Latency, order and numbering of words at every unit boundary and at
        the output, superframe flag, input symbols at the interpolation input
      - smtbmc yices, k-induction, depth 2
-     - 35 s
+     - 26 s
    * - ``commit``
      - ``trg_top``
      - Commit only at an accepted superframe start, the set the word
        carries, reset cases, request bit, start-up timing, taps handed to
        the jump engine
      - smtbmc yices, k-induction, depth 3
-     - 19 s
+     - 18 s
 
-Run times are wall-clock times of one ``make formal`` run (72 s in all) on a
+Run times are wall-clock times of one ``make formal`` run (59 s in all) on a
 shared machine and include the Yosys front end. The delay proof runs its five
 depths two at a time.
 
