@@ -105,10 +105,12 @@ Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
 ``dv/tests_*.mk``) run only on that model. Each has a twin with sixteen times
 the words in the LANES = 16 list, except the ``loop_step``, ``loop_ramp`` and
 ``loop_restart`` tests, whose twins would take several minutes each.
-``slip_turn_end``, ``slip_right_payload`` and ``slip_outlived_8db`` join the
-main list at LANES = 16 and 4 only. The first two place an idle clock after a
-symbol that ends a word at those sizes alone, and the third has the same
-symbol count at both. ``DV_SELECT`` picks runs of ``make test`` by a regular
+``slip_turn_end``, ``slip_right_payload``, ``slip_outlived_8db`` and
+``slip_outlived_8db_long_sf`` join the main list at LANES = 16 and 4 only.
+The first two place an idle clock after a symbol that ends a word at those
+sizes alone, and the other two have the same symbol count at both. The four
+``slip_outlived256_8db`` runs are sized for LANES = 256 and have no twin,
+because ``slip_outlived_8db`` covers more symbols at LANES = 16. ``DV_SELECT`` picks runs of ``make test`` by a regular
 expression on their labels.
 
 The lists of ``dv/dv.mk`` and ``dv/tests_*.mk`` give these runs (``DV_MAIN``
@@ -122,21 +124,21 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - LANES = 16 lists
      - Runs
    * - ``make test``
-     - 98
-     - 61
-     - 159
-   * - ``make test DV_LANES=4 DV_TESTS_16=``
-     - 98
-     - none
-     - 98
-   * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 106 (95 and 11 twins)
-     - none
-     - 106
-   * - ``make test DV_LANES=256``
      - 115
      - 61
      - 176
+   * - ``make test DV_LANES=4 DV_TESTS_16=``
+     - 115
+     - none
+     - 115
+   * - ``make test DV_LANES=64 DV_TESTS_16=``
+     - 122 (111 and 11 twins)
+     - none
+     - 122
+   * - ``make test DV_LANES=256``
+     - 135
+     - 61
+     - 196
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -238,10 +240,11 @@ are checked as well.
    * - Step
      - Result
    * - 98 runs on the LANES = 4 model
-     - Six are listed in ``dv/known_failures.txt`` at this size:
+     - 23 are listed in ``dv/known_failures.txt`` at this size:
        ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
        ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind``,
-       ``false_slips_block_qpsk7`` and ``slip_outlived_8db``.
+       ``false_slips_block_qpsk7``, the 16 ``slip_lone`` runs,
+       ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf``.
    * - Build of the LANES = 4 model and the runs, 8 cores shared with
        ``make gate``
      - 90 s
@@ -798,7 +801,22 @@ Test plan
        16, S = 32, 7,500 words (``slip_outlived_8db``). No payload segment
        between two pilots may keep the quarter turn of the segment before
        it, where the turn of a segment is the rotation with the fewest bit
-       errors.
+       errors. ``slip_outlived_8db_long_sf`` takes superframes of 4,096
+       symbols (``+SUPERFRAME=256``, counted like WORDS), so 30,000 words
+       with superframes of 1,024 words at LANES = 4, and the
+       ``slip_outlived256_8db`` runs take 400 words with superframes of 16
+       words at LANES = 256 on four seeds.
+   * - ``slip_lone_step``
+     - Blind DP-16QAM at 26 dB without phase noise, 16 phases, window of 16,
+       S = 32. Once locked, 48 pilots, each ten or more spacings from the
+       last, are sent a quarter turn off on both polarizations, and the
+       carrier steps by 0.45 rad (``+STEP``) at the 16th symbol after each,
+       then returns in nine small steps after the second pilot that
+       follows. The ``slip_lone`` runs cover both signs of the step, sliding
+       and block averaging, joint and per polarization, and offsets 0
+       and 21. No payload symbol from the pilot before to the second pilot
+       after may come out turned, where a symbol is turned when it equals a
+       quarter turn of the sent symbol and differs from the sent one.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.

@@ -80,7 +80,7 @@ DV_TESTS_64 = $(DV_TESTS_MODES_64) $(DV_TESTS_PERF_64)
 # for LANES = 256 run only there, and each has a twin sized for LANES = 16.
 # At LANES = 64 the twins of DV_TESTS_64 join the main list.
 DV_LANES ?= 16
-DV_SIZED_256 = $(DV_SIZED_256_PERF) $(DV_SIZED_256_MODES)
+DV_SIZED_256 = $(DV_SIZED_256_PERF) $(DV_SIZED_256_MODES) $(DV_SIZED_256_SLIP)
 DV_MAIN = $(if $(filter 256,$(DV_LANES)),$(filter-out $(addsuffix :%,$(DV_BELOW_256)),$(DV_TESTS)),$(filter-out $(addsuffix :%,$(DV_SIZED_256)),$(DV_TESTS)))
 DV_MAIN += $(if $(filter 64,$(DV_LANES)),$(DV_TESTS_64))
 DV_RUNS = $(addprefix $(DV_LANES):,$(DV_MAIN)) $(addprefix 16:,$(DV_TESTS_16))

@@ -26,5 +26,35 @@ DV_TESTS_SLIP_16 += slip_step_edge:slip_step_edge:217:+WORDS=512
 DV_TESTS_SLIP_PILOT = \
 	slip_turn_end:slip_turn_end:9:+WORDS=128 \
 	slip_right_payload:slip_right_payload:47:+WORDS=128 \
-	slip_outlived_8db:slip_outlived:250:+WORDS=7500
+	slip_outlived_8db:slip_outlived:250:+WORDS=7500 \
+	slip_outlived_8db_long_sf:slip_outlived:251:+WORDS=7500,+SUPERFRAME=256
 DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_PILOT))
+
+# A lone pilot a quarter turn off with a carrier step 16 symbols after it,
+# repeated a fixed number of times, so the runs fit every lane count.
+DV_TESTS_SLIP += \
+	slip_lone_up_slide_joint_o0:slip_lone_step:270:+STEP=0.45,+SLIDING=1,+JOINT=1,+OFFSET=0 \
+	slip_lone_up_slide_joint_o21:slip_lone_step:271:+STEP=0.45,+SLIDING=1,+JOINT=1,+OFFSET=21 \
+	slip_lone_up_slide_pol_o0:slip_lone_step:272:+STEP=0.45,+SLIDING=1,+JOINT=0,+OFFSET=0 \
+	slip_lone_up_slide_pol_o21:slip_lone_step:273:+STEP=0.45,+SLIDING=1,+JOINT=0,+OFFSET=21 \
+	slip_lone_up_block_joint_o0:slip_lone_step:274:+STEP=0.45,+SLIDING=0,+JOINT=1,+OFFSET=0 \
+	slip_lone_up_block_joint_o21:slip_lone_step:275:+STEP=0.45,+SLIDING=0,+JOINT=1,+OFFSET=21 \
+	slip_lone_up_block_pol_o0:slip_lone_step:276:+STEP=0.45,+SLIDING=0,+JOINT=0,+OFFSET=0 \
+	slip_lone_up_block_pol_o21:slip_lone_step:277:+STEP=0.45,+SLIDING=0,+JOINT=0,+OFFSET=21 \
+	slip_lone_down_slide_joint_o0:slip_lone_step:278:+STEP=-0.45,+SLIDING=1,+JOINT=1,+OFFSET=0 \
+	slip_lone_down_slide_joint_o21:slip_lone_step:279:+STEP=-0.45,+SLIDING=1,+JOINT=1,+OFFSET=21 \
+	slip_lone_down_slide_pol_o0:slip_lone_step:280:+STEP=-0.45,+SLIDING=1,+JOINT=0,+OFFSET=0 \
+	slip_lone_down_slide_pol_o21:slip_lone_step:281:+STEP=-0.45,+SLIDING=1,+JOINT=0,+OFFSET=21 \
+	slip_lone_down_block_joint_o0:slip_lone_step:282:+STEP=-0.45,+SLIDING=0,+JOINT=1,+OFFSET=0 \
+	slip_lone_down_block_joint_o21:slip_lone_step:283:+STEP=-0.45,+SLIDING=0,+JOINT=1,+OFFSET=21 \
+	slip_lone_down_block_pol_o0:slip_lone_step:284:+STEP=-0.45,+SLIDING=0,+JOINT=0,+OFFSET=0 \
+	slip_lone_down_block_pol_o21:slip_lone_step:285:+STEP=-0.45,+SLIDING=0,+JOINT=0,+OFFSET=21
+
+# 400 words with superframes of 16 words, on the LANES = 256 model only
+DV_TESTS_SLIP += \
+	slip_outlived256_8db_252:slip_outlived:252:+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_8db_253:slip_outlived:253:+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_8db_254:slip_outlived:254:+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_8db_255:slip_outlived:255:+WORDS=400,+SUPERFRAME=16
+DV_SIZED_256_SLIP = slip_outlived256_8db_252 slip_outlived256_8db_253 slip_outlived256_8db_254 \
+	slip_outlived256_8db_255

@@ -722,6 +722,19 @@ int trg_channel_turn(void *channel, long first, long last, int p) {
   return turn;
 }
 
+int trg_channel_symbol_turn(void *channel, long symbol, int p) {
+  channel_t *c = channel;
+  long index = symbol / c->lanes;
+  int lane = (int)(symbol % c->lanes);
+  word_rec *w = &c->ring[index % RING_WORDS];
+  if (symbol < 0 || w->index != index || !w->received || w->pilot[lane]) return -1;
+  const uint8_t *errors = &w->errors[4 * (p * c->lanes + lane)];
+  if (errors[0] == 0) return 0;
+  for (int r = 1; r < 4; r++)
+    if (errors[r] == 0) return r;
+  return 0;
+}
+
 double trg_channel_bits(void *channel, int point) { return ((channel_t *)channel)->stats[point].bits; }
 
 double trg_channel_errors(void *channel, int point) {

@@ -70,6 +70,12 @@ double trg_channel_longest(void *channel, int point);
  * not received or no longer held, or the range holds no payload symbol */
 int trg_channel_turn(void *channel, long first, long last, int p);
 
+/* quarter turns of the sent payload symbol (word * lanes + lane) that the
+ * received one equals when the sent one itself is missed, else 0; -1 for a
+ * pilot or a word not received or no longer held. A decision error next to
+ * a turned point is not taken for a turn. */
+int trg_channel_symbol_turn(void *channel, long symbol, int p);
+
 /* pilots received outside the quadrant of their known value */
 double trg_channel_bad_pilots(void *channel, int point);
 

@@ -7,6 +7,7 @@ package trg_tests_slip_pkg;
 
   import "DPI-C" function void trg_channel_set_skew(chandle channel, real radians);
   import "DPI-C" function int trg_channel_turn(chandle channel, longint first, longint last, int p);
+  import "DPI-C" function int trg_channel_symbol_turn(chandle channel, longint symbol, int p);
 
   class trg_slip_test extends trg_mode_test;
     int        floor_value = 32;
@@ -21,7 +22,7 @@ package trg_tests_slip_pkg;
     static function bit handles(string name);
       return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew",
                           "slip_idle", "slip_step_edge", "slip_turn_end", "slip_right_payload",
-                          "slip_outlived"};
+                          "slip_outlived", "slip_lone_step"};
     endfunction
 
     task commit_floor(int value);
@@ -475,18 +476,20 @@ package trg_tests_slip_pkg;
 
     // DP-16QAM at 8 dB and 1 MHz, blind, 16 phases, joint sliding window of
     // 16, S = 32, no gaps. No segment between two pilots may keep the quarter
-    // turn of the segment before it.
+    // turn of the segment before it. SUPERFRAME counts words like WORDS.
     task test_slip_outlived();
+      int superframe;
       est_mode = EST_BLIND;
       format   = FORMAT_16QAM;
       spacing  = 32;
       offset   = 0;
       set_bps(16, 1'b1, 16, 1'b1);
       modes_from_plusargs();
+      if ($value$plusargs("SUPERFRAME=%d", superframe)) sf_words = words_at_16(superframe);
       trg_channel_set_noise(channel, 8.0);
       trg_channel_set_phase(channel, 1e6, 0.0, 0.0);
       trg_channel_set_point(channel, 0, 2 * sf_words);
-      note_mode(", 8 dB, 1 MHz");
+      note_mode($sformatf(", 8 dB, 1 MHz, superframe %0d words", sf_words));
       start_modes(lock_value, floor_value);
       run_words(scale);
       drain();
@@ -495,6 +498,81 @@ package trg_tests_slip_pkg;
       if (trg_channel_outlived(channel, 0) != 0)
         fail($sformatf("%0.0f of %0.0f turned segments kept their turn past the next pilot",
                        trg_channel_outlived(channel, 0), trg_channel_turned(channel, 0)));
+    endtask
+
+    // every payload symbol of the segments around a lone turned pilot,
+    // once its last word is out
+    function void check_lone_pilots(ref longint pilots[$], input bit final_check, ref longint counts[4]);
+      longint pilot;
+      int     turn;
+      while (pilots.size() > 0 && (final_check || out_words > word_of(pilots[0] + 2 * spacing) + 2)) begin
+        pilot = pilots.pop_front();
+        for (longint n = pilot - spacing + 1; n < pilot + 2 * spacing; n++) begin
+          if ((n - pilot) % spacing == 0) continue;
+          for (int p = 0; p < 2; p++) begin
+            turn = trg_channel_symbol_turn(channel, n, p);
+            if (turn < 0) counts[3]++;
+            else if (turn != 0 && n > pilot && n < pilot + 16) counts[1]++;
+            else if (turn != 0) counts[2]++;
+            counts[0]++;
+          end
+        end
+      end
+    endfunction
+
+    // Blind 16QAM at 26 dB without phase noise. Once locked, pilot j comes a
+    // quarter turn off on both polarizations and the carrier steps by STEP
+    // radians at the 16th symbol after it, with pilots j - 1 to j + 2
+    // otherwise right. Each of the EVENTS pilots is ten or more spacings from
+    // the last, and no payload symbol around it may come out turned.
+    task test_slip_lone_step();
+      real    step = 0.45;
+      int     events = 48;
+      int     placed;
+      longint next;
+      longint pilots[$];
+      longint counts[4];
+      est_mode = EST_BLIND;
+      format   = FORMAT_16QAM;
+      spacing  = 32;
+      set_bps(16, 1'b1, 16, 1'b1);
+      modes_from_plusargs();
+      void'($value$plusargs("STEP=%f", step));
+      void'($value$plusargs("EVENTS=%d", events));
+      budget = 200000 + longint'(events) * 32 * spacing * 16 / lanes;
+      trg_channel_set_noise(channel, 26.0);
+      note_mode($sformatf(", 26 dB, steps of %0.2f rad", step));
+      start_modes(lock_value, floor_value);
+      await_lock(400 * 256 / lanes, "before the first turned pilot");
+
+      next = 0;
+      while (placed < events) begin
+        if (word_of(next) < stream.words + 4) next = pilot_from(symbol_of(stream.words + 4, 0));
+        if (word_of(next) == stream.words + 4) begin
+          trg_channel_set_step(channel, next, PI / 2);
+          trg_channel_set_step(channel, next + 1, -PI / 2);
+          trg_channel_set_step(channel, next + 16, step);
+          // the carrier goes back in small steps well after pilot j + 2, so
+          // that every step starts near the same fine angle and stays inside
+          // the search range
+          for (int k = 0; k < 9; k++) trg_channel_set_step(channel, next + 4 * spacing + 12 * k, -step / 9);
+          pilots.push_back(next);
+          placed++;
+          next += spacing * (10 + trg_rng_below(rng, 4));
+        end
+        run_words(1);
+        check_lone_pilots(pilots, 1'b0, counts);
+      end
+      run_words(3 * spacing / lanes + 4);
+      drain();
+      check_lone_pilots(pilots, 1'b1, counts);
+      note_channel(0, "stream");
+      notes.push_back($sformatf("%0d lone turned pilots, %0d payload symbols checked, %0d turned between pilot and step, %0d elsewhere, %0d lock rises",
+                                placed, counts[0], counts[1], counts[2], lock_rises));
+      if (counts[3] != 0) fail($sformatf("%0d payload symbols around the turned pilots were not received", counts[3]));
+      if (counts[1] + counts[2] != 0)
+        fail($sformatf("%0d of %0d payload symbols turned around %0d lone turned pilots next to a phase step",
+                       counts[1] + counts[2], counts[0], placed));
     endtask
 
     virtual task run_extra(output bit known);
@@ -524,7 +602,7 @@ package trg_tests_slip_pkg;
           join_none
           test_slip_idle();
         end
-        "slip_step_edge", "slip_turn_end", "slip_right_payload", "slip_outlived": begin
+        "slip_step_edge", "slip_turn_end", "slip_right_payload", "slip_outlived", "slip_lone_step": begin
           fork
             watch_ports();
           join_none
@@ -533,6 +611,7 @@ package trg_tests_slip_pkg;
             "slip_step_edge": test_slip_step_edge();
             "slip_turn_end": test_slip_turn_end();
             "slip_right_payload": test_slip_right_payload();
+            "slip_lone_step": test_slip_lone_step();
             default: test_slip_outlived();
           endcase
         end

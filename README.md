@@ -164,7 +164,10 @@ run of the `make test` lists named below is in that list.
   slip outlives the next pilot, with 34 of 340 turned segments kept past it
   at LANES = 16 and 29 of 329 at LANES = 4, because a single pilot symbol
   at 8 dB is often wrong and the carrier can slip again right after a right
-  pilot (cases and modes in the verification chapter).
+  pilot (cases and modes in the verification chapter). With superframes of
+  4,096 symbols `slip_outlived_8db_long_sf` keeps 30 of 247 at LANES = 4.
+  The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
+  model has not been rebuilt.
 - The blind `false_slips` runs (`false_slips_qpsk7_blind`,
   `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
   `false_slips16_` forms) fail, for example with 997 turned segments around
@@ -172,6 +175,10 @@ run of the `make test` lists named below is in that list.
   turned pilot usually has a second wrong pilot within two spacings, which
   the rule takes for a real slip, or a right next pilot that returns the
   turn at a step of pi/8 or more.
+- The 16 `slip_lone` runs fail at LANES = 16 and 4 with 950 to 1,455 of
+  8,928 payload symbols turned around 48 lone turned pilots, because the
+  right pilot after each one returns the turn only at the carrier step of
+  0.45 rad 16 symbols later, so the payload up to the step keeps it.
 - The blind-mode figures at LANES = 256 (RSNR cost, quantization loss, AWGN
   penalties and the slip counts) were measured before the current slip rule,
   because the LANES = 256 model has not been rebuilt since.
