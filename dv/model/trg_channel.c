@@ -396,7 +396,7 @@ void trg_channel_set_step(void *channel, long symbol, double radians) {
   channel_t *c = channel;
   if (c->steps == MAX_STEPS || symbol < c->symbol_count) {
     fprintf(stderr, "trg_channel: step at symbol %ld refused\n", symbol);
-    return;
+    abort();
   }
   c->step_at[c->steps] = symbol;
   c->step[c->steps] = radians;
