@@ -3,7 +3,7 @@ module trg_slip_flat
   import trg_flat_pkg::*;
 #(
     parameter  int LANES = 256,
-    localparam int IN_W  = word_bits(LANES, CSYM_W) + fine_bits(LANES),
+    localparam int IN_W  = word_bits(LANES, CSYM_W) + fine_bits(LANES) + 2 * nslot(LANES) * PH_W,
     localparam int OUT_W = quad_bits(LANES) + 1 + SEQ_W + 2 * 4 + 2 * 10
 ) (
     input  logic             clk,
@@ -15,6 +15,7 @@ module trg_slip_flat
       .LANES(LANES),
       .W(CSYM_W)
   ) word ();
+  trg_est_if #(.LANES(LANES)) est ();
   trg_fine_if #(.LANES(LANES)) fine ();
   trg_quad_if #(.LANES(LANES)) quad ();
   trg_stat_if stat ();
@@ -38,8 +39,15 @@ module trg_slip_flat
     word.pval,
     word.pmag,
     fine.idx,
-    fine.pquad
+    fine.pquad,
+    est.pphase
   } = in_q;
+
+  // estimate fields that the unit does not read
+  assign est.valid = 1'b0;
+  assign est.seq = '0;
+  assign est.est_valid = '0;
+  assign est.pmag = '0;
 
   trg_slip #(
       .LANES(LANES)
@@ -47,6 +55,7 @@ module trg_slip_flat
       .clk  (clk),
       .rst_n(rst_n),
       .word (word.snk),
+      .est  (est.slip),
       .fine (fine.snk),
       .quad (quad.src),
       .stat (stat.slip)
