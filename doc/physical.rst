@@ -609,21 +609,23 @@ peaked at 536 MB with ``SYN_CORES=2``.
 trg_slip
 ~~~~~~~~
 
-The lane logic of trg_slip is built from two 16-lane group modules:
-``trg_slip_step`` (the quarter-turn steps of the fine index and their count
-within the group) and ``trg_slip_quad`` (the quarter turn of each lane
-nearest to its reference, the quadrant, and the counts of the lanes of each
-offset on either side of the group's pilot). Every instance of a group module
-has the same parameters, so synthesis with ``SYNTH_HIERARCHICAL`` maps each
-group module once at any lane count.
+The lane logic of trg_slip is built from three 16-lane group modules:
+``trg_slip_step`` (the quarter-turn steps and unwrapped steps of the fine
+index and their scans within the group), ``trg_slip_scan`` (those scans
+joined with the carries from the other groups) and ``trg_slip_quad`` (the
+quarter turns of each lane nearest to the references before and from the
+largest step, the quadrant, and the counts of the lanes of each offset on
+either side of the group's pilot). Every instance of a group module has the
+same parameters, so synthesis with ``SYNTH_HIERARCHICAL`` maps each group
+module once at any lane count.
 
 The logic that spans the word is in ``trg_slip`` and in its word modules
-``trg_slip_carry`` (count carries across the groups), ``trg_slip_pilot``
-(count and fine index of each pilot) and ``trg_slip_decide`` (usable pilots,
-references and pilot offsets). The pilot phases enter from the estimate
-interface and are delayed inside trg_slip to the word they belong to. No
-clock holds both a reduction across the groups and a scan across the lanes
-of a group.
+``trg_slip_carry`` (carries across the groups), ``trg_slip_pilot`` (count
+and fine index of each pilot, and the lead of each word) and
+``trg_slip_decide`` (usable pilots, references and pilot offsets). The pilot
+phases enter from the estimate interface and are delayed inside trg_slip to
+the word they belong to. No clock holds both a reduction across the groups
+and a scan across the lanes of a group.
 
 .. list-table::
    :header-rows: 1
@@ -633,33 +635,41 @@ of a group.
      - Registers at the end
      - Logic that spans the word at LANES = 256
    * - 1
-     - Counts within each group, pilot ranks, pass flags and word fields
-       (``head``), the fine index
+     - Scans within each group (``turn``, ``peak``, ``tail``), pilot ranks,
+       pass flags and word fields (``head``), the fine index
      - Rank of each group's pilot, a prefix count over the 16 groups
    * - 2
-     - Count carries of each group and the lane steps, pilot views
+     - Carries of each group and the lane steps (``scan_*``), pilot views
        (``view_pipe``), count context
-     - Carries across the 16 groups (four levels of the prefix) and the count
-       and fine index of each pilot
-   * - 3 to 1 + LOOK
-     - Lane counts, look-ahead views
+     - Carries across the 16 groups (four levels of the prefix), the count
+       and fine index of each pilot, and the lead as a four-level maximum
+       over the groups
+   * - 3
+     - Lane counts and places against the largest step, open-segment context
+     - None
+   * - 4 to 1 + LOOK
+     - Look-ahead views and lane results
      - None
    * - 2 + LOOK
-     - Nearest quarter turn and reference flag of every lane, pilot offsets,
+     - Nearest quarter turns and reference flag of every lane, pilot offsets,
        the group parts for the count stage, pilot context
      - Usable pilots over the word, two pilots before it and two after it,
        references of the segments, the fan-out to the 16 quadrant groups
    * - 3 + LOOK
      - Quadrants, slip flags and counts
-     - Offset counts of every group part, their sum over the groups and the
-       counts per offset of the segment open at the end of the word
+     - Whether the segment open at the end of the word has its largest step
+       in a later word, offset counts of every group part, their sum over the
+       groups and the counts per offset of the segment open at the end of the
+       word
 
 The decision of a word reads the view of the newest look-ahead word at stage
-2, straight from the registered word fields, because that view holds only
-the pilot count, phases and pass flags of the word. The corrected symbols
-need the offset of every lane and are counted in the next stage, while the
-quadrants wait one register. The latency is that of the former step search.
-LOOK is one word at LANES = 256, where stage 3 + LOOK is stage 4.
+2, straight from the registered word fields, because it needs only the pilot
+count, phases and pass flags of that word. The lead of that word, which
+places the largest step of a segment that spans words, is registered in its
+view and read one stage later by the count stage. The corrected symbols need
+the offset of every lane and are counted in that stage too, while the
+quadrants wait one register. LOOK is one word at LANES = 256, where stage
+3 + LOOK is stage 4.
 
 trg_bps
 -------
