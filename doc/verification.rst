@@ -582,14 +582,21 @@ Test plan
        taken a superframe late would be seen.
    * - ``slip_noise``, ``slip_step``, ``slip_start``, ``slip_gap``
      - Real slips from phase noise, a directed step corrected back to its
-       location, a constellation turned from the start, and a slip before a
-       gap that hides the next pilot, so that the slip counts as confirmed
-       and is corrected back to its step.
+       location, a constellation turned from the start, and a step before a
+       gap that hides the pilot after the next one. The pilots around each
+       step differ by more than 3pi/8, so the reference changes at the
+       largest step. Each step must set the slip flag of the word of the
+       pilot after it and count one slip per polarization, with the symbols
+       from the step to that pilot corrected, within the averaging window,
+       or 1 to S symbols for a pure quarter turn. The first pilot after a
+       turned start sets the only slip flags of the run.
    * - ``false_slips``
      - Lone pilots turned by a quarter turn in the channel at QPSK 7 dB and
        16QAM 8 dB. Outside blind mode no slip flag may appear. In blind mode
-       a payload segment may be turned only where noise turned a neighbour
-       of the pilot as well, so the count of turned segments may exceed the
+       a lone turned pilot is left out unless noise brings a neighbour within
+       pi/4 of it, which turns that neighbour as well, so a payload segment
+       may be turned only where noise turned a neighbour of the pilot, and
+       the count of turned segments may exceed the
        expected count of such pairs by at most three standard deviations
        and one. ``false_slips_block_two_pilots`` (16 dB, two pilots in one
        block, ``+STRICT``) may turn none.
@@ -781,21 +788,24 @@ Test plan
    * - ``slip_step_edge``
      - Blind QPSK without noise, the carrier stepping between -pi/8 and
        +pi/8 on block boundaries halfway between pilots, so the fine index
-       rises and falls by exactly pi/4. No quarter turn and no slip may be
-       reported, and no bit may be in error.
+       rises and falls by exactly pi/4. The carrier steps in every second
+       segment, so every pilot has a neighbour at its own angle and is never
+       left out. No quarter turn and no slip may be reported, and no bit may
+       be in error.
    * - ``slip_turn_end``
      - Blind 16QAM without noise and with the loop off, S = 64, on the
-       payload of seed 9. A carrier profile turns the segment before a pilot
-       by a quarter turn, puts the search at the pilot pi/4 away from that
-       of the symbol before it, and leaves the clock after the pilot's word
-       idle. Judged against the symbol before it the pilot ends the turn, so
-       the payload after it must not be turned in either polarization.
+       payload of seed 9. A carrier profile steps by 5pi/16 in the segment
+       before a pilot, which the search sees as -3pi/16, puts the search at
+       the pilot pi/4 away from that of the symbol before it in one
+       polarization, and leaves the clock after the pilot's word idle. The
+       pilots around the step lie within 3pi/8 of each other, so the payload
+       before and after the pilot must not be turned in either polarization.
    * - ``slip_right_payload``
      - The same at S = 128 on the payload of seed 47, with a carrier step of
-       -pi/4 100 symbols before the pilot and the symbols around it pi/4
-       above the payload. The pilot is right against the symbol before it
-       and a quarter turn off at its own search angle, so the payload on
-       both sides of it must not be turned.
+       -pi/4 100 symbols before the pilot, the symbols around it pi/4 above
+       the payload and the pilot pi/8 below it. The pilot lies about 3pi/8
+       from the pilot before it, where the mean and the split at the largest
+       step meet, and either keeps the payload on both sides of it right.
    * - ``slip_outlived``
      - Blind DP-16QAM at 8 dB and 1 MHz, 16 phases, joint sliding window of
        16, S = 32, 7,500 words (``slip_outlived_8db``). No payload segment
@@ -816,7 +826,9 @@ Test plan
        and block averaging, joint and per polarization, and offsets 0
        and 21. No payload symbol from the pilot before to the second pilot
        after may come out turned, where a symbol is turned when it equals a
-       quarter turn of the sent symbol and differs from the sent one.
+       quarter turn of the sent symbol and differs from the sent one. The
+       turned pilot is left out, so no word from the pilot before it to the
+       second pilot after it may carry a slip flag.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.

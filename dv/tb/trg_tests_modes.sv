@@ -450,8 +450,10 @@ package trg_tests_modes_pkg;
         reading = 1'b1;
         note_counts($sformatf("step %0.3f rad at symbol %0d, pilot in word %0d", steps[k], step, flagged), earlier,
                     later);
-        // every symbol from the step up to its pilot is corrected; the
-        // averaging window moves the decision by a few symbols
+        // the pilots around each step differ by more than 3pi/8, so the
+        // reference changes at the largest step and every symbol from the
+        // step up to its pilot is corrected; the averaging window moves the
+        // decision by a few symbols
         expected = pilot_from(step) - step + 1;
         for (int p = 0; p < 2; p++) begin
           if (slips_between(p, flagged, flagged) != 1)
@@ -474,7 +476,8 @@ package trg_tests_modes_pkg;
     endtask
 
     // constellation turned by whole quarter turns from the first symbol, no
-    // noise and no offset: corrected at the first confirmed pilot
+    // noise and no offset: the first pilot has no pilot before it, so it is
+    // never left out, and its offset is the one slip of the run
     task test_slip_start();
       int turns = 1;
       longint first;
@@ -502,7 +505,9 @@ package trg_tests_modes_pkg;
 
     // S = 128, offset 0: a step 10 symbols after a pilot, and one idle
     // clock after the word of the next pilot, so the pilot after that is not
-    // visible and the next pilot decides alone
+    // visible from the segment of the step. The next pilot then cannot be
+    // left out, and it counts the slip with the symbols from the largest
+    // step on.
     task test_slip_gap();
       longint word;
       longint step;
@@ -547,9 +552,11 @@ package trg_tests_modes_pkg;
 
     // lone pilots turned by a quarter turn in the channel, at low SNR
     // without phase noise. Outside blind mode nothing is declared. In blind
-    // mode a lone wrong pilot is accepted and taken back, so it turns no
-    // payload: a segment may be turned only where a neighbouring pilot is
-    // received in error too, and none at all without noise pairs (STRICT).
+    // mode a lone wrong pilot lies more than pi/4 from both neighbours and is
+    // left out, so it turns no payload. It is kept only where noise brings a
+    // neighbour within pi/4 of it, and such a neighbour is received in error
+    // too, so a segment may be turned only where a neighbouring pilot is
+    // received in error, and none at all without noise pairs (STRICT).
     task test_false_slips();
       real snr = 7.0;
       bit strict;

@@ -361,8 +361,12 @@ package trg_tests_slip_pkg;
     // Blind QPSK without noise and with the loop off, the carrier taking
     // -pi/8 and +pi/8 in turn. Each step lies on a block boundary halfway
     // between two pilots, so the block decision moves by exactly pi/4, up at
-    // one step and down at the next. No symbol may turn and no slip may be
-    // reported.
+    // one step and down at the next. The carrier steps in every second
+    // segment only. Pilots that alternate between the two angles would lie
+    // about pi/4 from both neighbours, where leaving a pilot out turns on
+    // the rounding of its phase. Here every pilot has a neighbour at its own
+    // angle, and a segment with a step takes its reference halfway between
+    // them. No symbol may turn and no slip may be reported.
     task test_slip_step_edge();
       longint next_step;
       int     steps;
@@ -381,7 +385,7 @@ package trg_tests_slip_pkg;
         while (word_of(next_step) <= stream.words + 3) begin
           trg_channel_set_step(channel, next_step, steps % 2 ? -PI / 4 : PI / 4);
           steps++;
-          next_step += spacing;
+          next_step += 2 * spacing;
         end
         run_words(1);
       end
@@ -436,11 +440,14 @@ package trg_tests_slip_pkg;
     // before the pilot at symbol 526, which the unwrap sees as -3 pi/16, and
     // a step of -5 pi/16 40 symbols after it, which takes the quarter turn
     // back. Five symbols before the pilot lie pi/4 below the payload and the
-    // clock after symbol 527 is idle. On the payload of seed 9 the window of
-    // the pilot then decides pi/4 above the symbols on either side of it in Y,
-    // and the pilot, pi/8 below the payload, lands in its own quadrant at that
-    // angle. A pilot judged against the reference of the payload before it
-    // must end the turn, so the payload after it must be right.
+    // clock after symbol 527 is idle. On the payload of seed 9 the search
+    // decides pi/4 above the payload just before the pilot in one
+    // polarization, so the pilot, pi/8 below the payload and judged at the
+    // angle of the symbol before it, lands in another quadrant there than in
+    // the other. The pilots on either side of each carrier step lie within
+    // 3pi/8 of each other, so their mean keeps the quarter turn of the
+    // payload, and the idle clock hides the next pilot from the word of the
+    // pilot. The payload before and after the pilot must be right.
     task test_slip_turn_end();
       longint pilot = 8 * 64 + 14;
       int units[] = new[pilot + 128];
@@ -450,6 +457,7 @@ package trg_tests_slip_pkg;
         if (n == pilot) units[n] -= 8;
       end
       pilot_case(9, 64, 78, pilot + 1, units);
+      check_right(pilot - 63, pilot - 9, "payload before the pilot");
       check_right(pilot + 1, pilot + 63, "payload after the pilot");
     endtask
 
@@ -457,10 +465,13 @@ package trg_tests_slip_pkg;
     // pilot at symbol 777, which moves the search by exactly pi/4 and leaves
     // it right. Ten symbols around the pilot lie pi/4 above the payload and
     // the clock after symbol 783 is idle. On the payload of seed 47 the
-    // window of the pilot then decides pi/4 above the symbols on either side
-    // of it in X, and the pilot, pi/8 below the payload, lands a quarter turn
-    // off at that angle. Judged against the reference of the payload before
-    // it the pilot is right, so no slip may turn the payload on either side.
+    // search decides pi/4 above the payload around the pilot in one
+    // polarization. The pilot lies pi/8 below the payload, so it lies about
+    // 3pi/8 from the pilot before it, where the mean of the two and the
+    // split at the largest step meet. Either keeps the payload right,
+    // because the largest step of the segment is the carrier step, and the
+    // next pilot lies within pi/8 of this one. No payload on either side of
+    // the pilot may be turned.
     task test_slip_right_payload();
       longint pilot = 6 * 128 + 9;
       int units[] = new[pilot + 256];
@@ -500,13 +511,15 @@ package trg_tests_slip_pkg;
                        trg_channel_outlived(channel, 0), trg_channel_turned(channel, 0)));
     endtask
 
-    // every payload symbol of the segments around a lone turned pilot,
-    // once its last word is out
-    function void check_lone_pilots(ref longint pilots[$], input bit final_check, ref longint counts[4]);
+    // every payload symbol of the segments around a lone turned pilot, and
+    // the slip flags of their words, once the last word is out
+    function void check_lone_pilots(ref longint pilots[$], input bit final_check, ref longint counts[5]);
       longint pilot;
       int     turn;
       while (pilots.size() > 0 && (final_check || out_words > word_of(pilots[0] + 2 * spacing) + 2)) begin
         pilot = pilots.pop_front();
+        for (int p = 0; p < 2; p++)
+          counts[4] += slips_between(p, word_of(pilot - spacing), word_of(pilot + 2 * spacing));
         for (longint n = pilot - spacing + 1; n < pilot + 2 * spacing; n++) begin
           if ((n - pilot) % spacing == 0) continue;
           for (int p = 0; p < 2; p++) begin
@@ -524,14 +537,17 @@ package trg_tests_slip_pkg;
     // quarter turn off on both polarizations and the carrier steps by STEP
     // radians at the 16th symbol after it, with pilots j - 1 to j + 2
     // otherwise right. Each of the EVENTS pilots is ten or more spacings from
-    // the last, and no payload symbol around it may come out turned.
+    // the last. No payload symbol around it may come out turned, and because
+    // pilot j lies more than pi/4 from both neighbours it is left out, so the
+    // offset stays and no word from pilot j - 1 to pilot j + 2 may carry a
+    // slip flag.
     task test_slip_lone_step();
       real    step = 0.45;
       int     events = 48;
       int     placed;
       longint next;
       longint pilots[$];
-      longint counts[4];
+      longint counts[5];
       est_mode = EST_BLIND;
       format   = FORMAT_16QAM;
       spacing  = 32;
@@ -567,12 +583,14 @@ package trg_tests_slip_pkg;
       drain();
       check_lone_pilots(pilots, 1'b1, counts);
       note_channel(0, "stream");
-      notes.push_back($sformatf("%0d lone turned pilots, %0d payload symbols checked, %0d turned between pilot and step, %0d elsewhere, %0d lock rises",
-                                placed, counts[0], counts[1], counts[2], lock_rises));
+      notes.push_back($sformatf("%0d lone turned pilots, %0d payload symbols checked, %0d turned between pilot and step, %0d elsewhere, %0d slip flags around them, %0d lock rises",
+                                placed, counts[0], counts[1], counts[2], counts[4], lock_rises));
       if (counts[3] != 0) fail($sformatf("%0d payload symbols around the turned pilots were not received", counts[3]));
       if (counts[1] + counts[2] != 0)
         fail($sformatf("%0d of %0d payload symbols turned around %0d lone turned pilots next to a phase step",
                        counts[1] + counts[2], counts[0], placed));
+      if (counts[4] != 0)
+        fail($sformatf("%0d slip flags on the words around %0d lone turned pilots", counts[4], placed));
     endtask
 
     virtual task run_extra(output bit known);
