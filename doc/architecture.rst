@@ -38,8 +38,8 @@ Units
        that brings the raw word to trg_interp.
    * - trg_pilot_est
      - Pilot products against the NCO-rotated references, pair and
-       polarization sums, CORDIC to 12 bits, pilot magnitude, unwrap and
-       slope error.
+       polarization sums, CORDIC to 12 bits of every pair sum and every pilot
+       product, pilot magnitude, unwrap and slope error.
    * - trg_fo_track
      - NCO phases for every lane, computed ahead for the next word, and the
        second-order frequency loop.

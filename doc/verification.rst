@@ -819,7 +819,9 @@ Test plan
 The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track, trg_comp,
 trg_ingress and trg_interp are bound in every test. The ingress and interp
 checkers assert that the sequence number leaving each delay line is the one
-that entered it the line's depth earlier, in order.
+that entered it the line's depth earlier, in order. The pilot estimate
+checker compares the phase of every pilot with the model's phase extraction
+of the same pilot products and requires phase 0 in slots without a pilot.
 
 Unit testbenches
 ----------------
