@@ -69,9 +69,9 @@ static uint32_t saturate32(double value)
     return value >= 4294967295.0 ? 0xFFFFFFFFu : (uint32_t)value;
 }
 
-/* ready after edge x. A change of the shadow taps at edge e reads low in
- * STATUS after edges e to e + TRG_TABLES_BUSY - 1, and a superframe start
- * at edge e + TRG_TABLES_BUSY is the first that can commit. */
+/* ready after edge x. Either reset at edge e holds STATUS low after edges
+ * e to e + TRG_TABLES_BUSY - 1, and a superframe start at edge
+ * e + TRG_TABLES_BUSY is the first that can commit. */
 static int tables_ready(const struct trg_core *core, int64_t edge)
 {
     return edge >= core->tables_trigger + TRG_TABLES_BUSY;
@@ -160,10 +160,7 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
             for (int b = 0; b < 4; b++)
                 if (apb_strb & (1 << b))
                     bytes |= 0xFFu << (8 * b);
-            uint32_t value = ((*reg & ~bytes) | (apb_wdata & bytes)) & mask;
-            if (addr == ADDR_LFSR_TAPS && value != *reg)
-                core->tables_trigger = core->edge;
-            *reg = value;
+            *reg = ((*reg & ~bytes) | (apb_wdata & bytes)) & mask;
         }
         if (command && (apb_wdata & 1))
             core->commit_pending = 1;
@@ -174,8 +171,8 @@ void trg_regs_edge(struct trg_core *core, int rst_n, int presetn, int in_valid, 
     if (!rst_n)
         core->tables_trigger = core->edge;
 
-    /* The word takes the set as it stands after this edge's writes. The
-     * request reads as pending until the next edge. */
+    /* The word takes the set as it stands after this edge's writes, taps
+     * included. The request reads as pending until the next edge. */
     *commit = accepted_sof && core->commit_pending && tables_ready(core, core->edge);
     if (*commit) {
         core->active = core->shadow;

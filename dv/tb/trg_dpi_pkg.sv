@@ -16,6 +16,8 @@ package trg_dpi_pkg;
     chandle model, output data_t out_data, output pilot_t out_pilot, output int out_sof,
     output int out_lock, output int out_slip);
   import "DPI-C" function int unsigned trg_model_read(chandle model, int addr);
+  import "DPI-C" function chandle trg_model_copy(chandle model);
+  import "DPI-C" function int unsigned trg_model_commits(chandle model);
   import "DPI-C" function int unsigned trg_model_last_rotation(
     chandle model, output int est_mode, output int phases);
 

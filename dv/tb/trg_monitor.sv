@@ -2,7 +2,6 @@ package trg_monitor_pkg;
   import trg_dpi_pkg::*;
   import trg_scoreboard_pkg::*;
 
-  localparam int ADDR_STATUS = 'h008;
   localparam int ADDR_MODE = 'h010;
   localparam int ADDR_BPS = 'h014;
   localparam bit [31:0] MODE_DEFAULT = 32'h0000_0045;
@@ -59,7 +58,8 @@ package trg_monitor_pkg;
     endfunction
 
     task run();
-      edge_t s;
+      edge_t       s;
+      int unsigned commits_before;
       forever begin
         @(negedge vif.clk);
         s.rst_n     = vif.rst_n;
@@ -83,8 +83,9 @@ package trg_monitor_pkg;
         s.out_pilot = vif.out_pilot;
         s.out_lock  = vif.out_lock;
         s.out_slip  = vif.out_slip;
-        count_input(s);
+        commits_before = trg_model_commits(board.model);
         board.sample(s);
+        count_input(s, trg_model_commits(board.model) != commits_before);
         if (!board.failed) count_output(s);
         vif.cycle = board.cycle;
       end
@@ -98,13 +99,11 @@ package trg_monitor_pkg;
           int'(bps[4]);
     endfunction
 
-    // reads the model before it takes the edge
-    function void count_input(const ref edge_t s);
-      bit [31:0] status = trg_model_read(board.model, ADDR_STATUS);
+    // reads the model after it took the edge, where a commit carried the shadow set
+    function void count_input(const ref edge_t s, input bit commit);
       bit [31:0] shadow_mode = trg_model_read(board.model, ADDR_MODE);
       bit [31:0] shadow_bps = trg_model_read(board.model, ADDR_BPS);
       bit        accepted = s.rst_n && s.in_valid;
-      bit        commit = accepted && s.in_sof && status[1] && status[2];
       bit        bps_word;
 
       // resets

@@ -3,9 +3,7 @@ package trg_tests_commit_pkg;
   import trg_tests_pkg::*;
   import trg_tests_modes_pkg::*;
 
-  import "DPI-C" function chandle trg_model_copy(chandle model);
   import "DPI-C" function void trg_model_drop_commit(chandle model);
-  import "DPI-C" function int unsigned trg_model_commits(chandle model);
 
   // where the COMMIT write completes against the superframe start that takes it
   typedef enum int {
@@ -31,8 +29,7 @@ package trg_tests_commit_pkg;
   } late_t;
 
   class trg_commit_test extends trg_mode_test;
-    localparam int TABLE_BUSY = 4;
-    localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
+    localparam int STARTUP_EDGES = 4;
     localparam int REDRAWS = 1000;
 
     step_t  plan[$];
@@ -50,9 +47,8 @@ package trg_tests_commit_pkg;
     longint    out_count;
     bit        request;
     bit        request_clears;
-    bit [31:0] shadow_taps = DEFAULT_TAPS;
     bit        presetn_before = 1'b1;
-    longint    tables_edge = -100;
+    longint    startup_edge = -100;
     bit        watching;
     bit        unbroken;
 
@@ -83,26 +79,23 @@ package trg_tests_commit_pkg;
 
     // commit rule of the interface
 
-    // The request and the tables as they stand after this edge's writes
-    // decide, and a commit clears the request at the next edge.
+    // The request as it stands after this edge's writes decides, outside the
+    // start-up after either reset, and a commit clears the request at the
+    // next edge.
     function void expect_commit(bit apb_write, bit [11:0] address);
-      bit        sof = vif.rst_n === 1'b1 && vif.in_valid === 1'b1 && vif.in_sof === 1'b1;
-      bit [31:0] taps_before = shadow_taps;
+      bit sof = vif.rst_n === 1'b1 && vif.in_valid === 1'b1 && vif.in_sof === 1'b1;
 
       if (request_clears) request = 1'b0;
       request_clears = 1'b0;
-      if (apb_write && address == REG_LFSR_TAPS)
-        for (int b = 0; b < 4; b++) if (vif.pstrb[b]) shadow_taps[b*8+:8] = vif.pwdata[b*8+:8];
       if (apb_write && address == REG_CTRL && vif.pstrb[0] && vif.pwdata[0]) request = 1'b1;
       if (!presetn_before) begin
         request = 1'b0;
-        shadow_taps = DEFAULT_TAPS;
-        tables_edge = edge_count;
+        startup_edge = edge_count;
       end
       presetn_before = vif.presetn === 1'b1;
-      if (shadow_taps != taps_before || vif.rst_n !== 1'b1) tables_edge = edge_count;
+      if (vif.rst_n !== 1'b1) startup_edge = edge_count;
 
-      if (sof && request && edge_count >= tables_edge + TABLE_BUSY) begin
+      if (sof && request && edge_count >= startup_edge + STARTUP_EDGES) begin
         expected_commits.push_back(accepted);
         request_clears = 1'b1;
       end
