@@ -23,4 +23,6 @@ DV_TESTS += \
 	spec_commit_early:spec_commit_early:415: \
 	spec_presetn_write:spec_presetn_write:416: \
 	spec_freq_edge:spec_freq_edge:417: \
-	spec_loop_init:spec_loop_init:418:
+	spec_loop_init:spec_loop_init:418: \
+	spec_taps_commit_e2:spec_taps_commit:419:+SOF_AFTER=2,+TAPS_BIT=21 \
+	spec_taps_commit_e3:spec_taps_commit:420:+SOF_AFTER=3,+TAPS_BIT=22

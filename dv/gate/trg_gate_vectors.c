@@ -23,7 +23,8 @@
 #define REG_PILOT_POWER 0x060
 #define REG_ERROR_POWER 0x064
 
-/* the jump tables are ready at most 20 clocks after a write of MODE or LFSR_TAPS */
+/* superframe starts wait this long after the resets and after MODE and
+ * LFSR_TAPS writes, well past the start-up after a reset */
 #define TABLE_CLOCKS 24
 
 enum check { CHECK_NONE, CHECK_WRITE, CHECK_READ };

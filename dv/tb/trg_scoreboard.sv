@@ -51,6 +51,9 @@ package trg_scoreboard_pkg;
     longint writes;
     bit     failed;
 
+    // what the model gave for the last read that completed
+    bit [31:0] read_expected;
+
     // optional checks against the transmitted words
     bit     check_pilots;
     data_t  sent_data[int];
@@ -195,6 +198,7 @@ package trg_scoreboard_pkg;
                          s.pwrite ? "write" : "read", s.paddr, error));
         if (!s.pwrite) begin
           bit [31:0] expected = trg_model_read(model, int'(s.paddr));
+          read_expected = expected;
           if (s.prdata !== expected)
             fail($sformatf("read %h expected %h got %h", s.paddr, expected, s.prdata));
           reads++;

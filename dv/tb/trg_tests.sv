@@ -27,7 +27,8 @@ package trg_tests_pkg;
   localparam int FORMAT_16QAM = 1;
   localparam int FORMAT_64QAM = 2;
 
-  // tables are ready at most 20 clocks after a write of MODE or LFSR_TAPS
+  // superframe starts wait this long after a reset and after MODE and
+  // LFSR_TAPS writes, well past the start-up after a reset
   localparam int TABLE_CLOCKS = 24;
 
   class trg_test;

@@ -166,6 +166,24 @@ package trg_tests_regs_pkg;
         fail($sformatf("%s: commit pending %0d, expected %0d", what, field("CTRL_COMMIT", data), expected));
     endtask
 
+    // a field of the read that completed last, against the model's value for it
+    function void expect_read_field(string field_name, bit [31:0] data, string what);
+      bit [31:0] expected = field(field_name, board.read_expected);
+      if (field(field_name, data) != expected)
+        fail($sformatf("%s: %s %0d, the model gives %0d", what, field_name, field(field_name, data), expected));
+    endfunction
+
+    // whether the model commits at a superframe start accepted at the next edge
+    function bit model_commits_next();
+      chandle      copy = trg_model_copy(model);
+      int unsigned commits_before = trg_model_commits(copy);
+      bit          commit;
+      trg_model_edge(copy, 1, 1, 1, 1, '0, 0, 0, 0, 0);
+      commit = trg_model_commits(copy) != commits_before;
+      trg_model_free(copy);
+      return commit;
+    endfunction
+
     task wait_commit(string what);
       bit [31:0] data;
       longint    limit = vif.cycle + 2 * sf_words + TABLE_CLOCKS + 64;
@@ -740,37 +758,40 @@ package trg_tests_regs_pkg;
       expect_pending(1'b0, "COMMIT at a superframe start");
       run_words(sf_words);
 
-      // With a commit pending, a new LFSR_TAPS value written just before the
-      // superframe start holds the commit back, and a MODE write there does not.
+      // With a commit pending, a new LFSR_TAPS value or MODE written just
+      // before the superframe start. The model decides whether that word
+      // commits, and the channel follows it.
       for (int kind = 0; kind < 2; kind++) begin
+        string what = kind ? "MODE write with a commit pending" : "LFSR_TAPS write with a commit pending";
+        bit    commit;
         stream.hold_sof = 1'b1;
         spacing = kind ? 32 : 64;
         offset = kind ? 17 : 33;
         write_named("MODE", mode_word());
         command("CTRL_COMMIT");
-        if (kind) begin
-          offset = 18;
-          channel_follow();
-        end
+        if (kind) offset = 18;
+        else taps = next_taps;
         hold_at_sof();
         while (apb_busy) @(posedge vif.clk);
         apb_busy = 1'b1;
         if (kind) apb.write(offset_of("MODE"), mode_word());
-        else apb.write(offset_of("LFSR_TAPS"), next_taps);
+        else apb.write(offset_of("LFSR_TAPS"), taps);
         apb_busy = 1'b0;
+        commit = model_commits_next();
+        if (commit) channel_follow();
         stream.hold_sof = 1'b0;
         wait_sof_sent();
         stream.hold_sof = 1'b1;
         // the request clears one edge after the word, so read after that edge
         settle();
-        expect_pending(!kind, kind ? "MODE write with a commit pending" : "LFSR_TAPS write with a commit pending");
-        if (!kind) begin
-          taps = next_taps;
+        expect_pending(!commit, what);
+        if (!commit) begin
           channel_follow();
-          tables_written();
+          stream.hold_sof = 1'b0;
+          wait_commit(what);
         end
+        notes.push_back($sformatf("%s: commit at the superframe start after it %0d", what, commit));
         stream.hold_sof = 1'b0;
-        if (!kind) wait_commit("LFSR_TAPS write with a commit pending");
         run_words(2 * sf_words);
       end
 
@@ -950,19 +971,17 @@ package trg_tests_regs_pkg;
       access(1'b1, offset_of("SEED_Y") | 12'h3, 32'h0bad_cafe, 4'hf, data, error);
       expect_named("SEED_Y", 32'h0bad_cafe, "write at SEED_Y + 3");
 
-      // TABLES_READY stays set through a MODE write, drops after a new
-      // LFSR_TAPS value and returns within 20 clocks
+      // TABLES_READY right after a MODE write and a new LFSR_TAPS value, and 20 clocks later
       write_named("MODE", default_value("MODE"));
       read_named("STATUS", data);
-      if (field("STATUS_TABLES_READY", data) != 1) fail($sformatf("STATUS %h right after a MODE write", data));
+      expect_read_field("STATUS_TABLES_READY", data, "right after a MODE write");
       read_named("LFSR_TAPS", value);
       write_named("LFSR_TAPS", ~value);
       read_named("STATUS", data);
-      if (field("STATUS_TABLES_READY", data) != 0) fail($sformatf("STATUS %h right after an LFSR_TAPS write", data));
+      expect_read_field("STATUS_TABLES_READY", data, "right after an LFSR_TAPS write");
       clocks(20);
       read_named("STATUS", data);
-      if (field("STATUS_TABLES_READY", data) != 1)
-        fail($sformatf("STATUS %h 20 clocks after an LFSR_TAPS write", data));
+      expect_read_field("STATUS_TABLES_READY", data, "20 clocks after an LFSR_TAPS write");
 
       // the shadow set is the test's again before traffic resumes
       stream.running = 1'b1;

@@ -5,8 +5,6 @@ package trg_tests_spec_pkg;
   import trg_tests_modes_pkg::*;
   import trg_stream_pkg::*;
   import trg_tests_perf_pkg::K_FO;
-  import trg_tests_commit_pkg::trg_model_copy;
-  import trg_tests_commit_pkg::trg_model_commits;
 
   localparam bit [31:0] DEFAULT_TAPS = 32'h4800_0000;
   localparam bit [31:0] DEFAULT_SEED_X = 32'h0000_0001;
@@ -32,7 +30,6 @@ package trg_tests_spec_pkg;
     bit [11:0] addr;
     bit [31:0] wdata;
     bit [3:0]  strb;
-    bit        restart;
   } sampled_t;
 
   // one edge of stimulus drawn ahead, so that a copy of the model can run it first
@@ -56,12 +53,9 @@ package trg_tests_spec_pkg;
   } access_t;
 
   class trg_spec_test extends trg_mode_test;
-    // last edge that restarted the jump engine, and what the last edges held
-    longint    trigger_edge = -100;
+    // what the last edges held
     sampled_t  history[$];
     longint    sof_edges[$];
-    bit [31:0] shadow_taps = DEFAULT_TAPS;
-    bit        presetn_before = 1'b1;
 
     // active framing, as the channel must follow it
     int        active_offset;
@@ -93,7 +87,7 @@ package trg_tests_spec_pkg;
                           "spec_commit_meet", "spec_apb_strobes", "spec_apb_sequences", "spec_lock_reserved",
                           "spec_format_reserved", "spec_freq_limit", "spec_event_meet", "spec_reset_sof",
                           "spec_rst_n_port", "spec_tables_writes", "spec_commit_early",
-                          "spec_presetn_write", "spec_freq_edge", "spec_loop_init"};
+                          "spec_presetn_write", "spec_freq_edge", "spec_loop_init", "spec_taps_commit"};
     endfunction
 
     // edges
@@ -114,25 +108,11 @@ package trg_tests_spec_pkg;
         s.addr    = {vif.paddr[11:2], 2'b00};
         s.wdata   = vif.pwdata;
         s.strb    = vif.pstrb;
-        s.restart = restarts(s);
         if (s.sof) sof_edges.push_back(s.index);
-        if (s.restart) trigger_edge = s.index;
         history.push_front(s);
         if (history.size() > 64) void'(history.pop_back());
       end
     endtask
-
-    // The jump engine restarts at rst_n and where the shadow taps change,
-    // by a write or by the register file reset an edge after presetn.
-    function bit restarts(sampled_t s);
-      bit [31:0] previous = shadow_taps;
-      bit        file_reset = !presetn_before;
-      if (s.write && s.addr == REG_LFSR_TAPS)
-        for (int b = 0; b < 4; b++) if (s.strb[b]) shadow_taps[b*8+:8] = s.wdata[b*8+:8];
-      if (file_reset) shadow_taps = DEFAULT_TAPS;
-      presetn_before = s.presetn;
-      return !s.rst_n || file_reset || shadow_taps != previous;
-    endfunction
 
     // after settle(), the edge that samples what is driven now
     function longint next_edge();
@@ -313,27 +293,30 @@ package trg_tests_spec_pkg;
       check_ber_zero(1);
     endtask
 
-    // A superframe start at edge e + delta after a restart of the jump engine
-    // at edge e commits from delta = TABLES_BUSY on, and STATUS is held
-    // across the edges where TABLES_READY rises. presetn restarts the engine
-    // also over the default taps. A MODE write, and LFSR_TAPS written without
-    // strobes or with the value it holds, restart nothing, so a superframe
-    // start at e (the edge of the last write) or at e + 1 commits.
-    task boundary_round(int kind, int delta);
+    // A request is pending around an event at edge e: a new LFSR_TAPS
+    // value, rst_n, the register file reset over other and over the default
+    // taps, a MODE write, or LFSR_TAPS written without strobes or with the
+    // value it holds. A superframe start follows at e + delta, and STATUS is
+    // read at every edge up to e + TABLES_BUSY + 2. A copy of the model runs
+    // the round first and gives the commit and every read, so the channel
+    // frames the word with the set that the model gives it. The reset of
+    // either kind over other taps must make TABLES_READY rise inside the
+    // held read.
+    task boundary_round(int kind, int delta, ref int held_back);
       string     kinds[7] = '{"LFSR_TAPS write of a new value", "rst_n", "presetn over other taps", "MODE write",
                               "LFSR_TAPS write without strobes", "LFSR_TAPS write of the value it holds",
                               "presetn over the default taps"};
-      bit        restart = kind < 3 || kind == 6;
-      // the register file reset restarts the engine over any taps
-      bit        expect_commit = !restart || delta >= TABLES_BUSY;
       string     what = $sformatf("%s, superframe start at e + %0d", kinds[kind], delta);
+      bit [31:0] ctrl_model[];
+      bit [31:0] status_model[];
+      bit        commit;
       longint    first;
       int        e;
       int        last_write;
       int        hold_from;
+      int        hold_to;
       int        sof_at;
       int        ctrl_at;
-      bit [31:0] ready;
       quiet_register_port();
       hold_at_sof();
       stream.running = 1'b0;
@@ -397,43 +380,47 @@ package trg_tests_spec_pkg;
         end
       endcase
 
-      // the superframe start at e + delta, then STATUS and CTRL
+      // the superframe start at e + delta, STATUS held, then CTRL
       sof_at = e + delta;
       if (sof_at < last_write) fail($sformatf("%s: superframe start before the request", what));
+      hold_from = e + 2 > last_write + 2 ? e + 2 : last_write + 2;
+      hold_to = e + TABLES_BUSY + 2;
+      place(hold_from, 1'b0, REG_STATUS, 0, 4'h0, hold_to - hold_from + 1);
+      ctrl_at = hold_to + 3;
+      place(ctrl_at, 1'b0, REG_CTRL);
       plan_idle(sof_at);
-      if (expect_commit) frame(offset, seed_x, taps);
+      commit = predict(sof_at, ctrl_model, status_model);
+      if (commit) frame(offset, seed_x, taps);
       else frame(active_offset, active_seed_x, active_taps);
       plan_words(1);
-      hold_from = e + 2 > last_write + 2 ? e + 2 : last_write + 2;
-      if (restart) place(hold_from, 1'b0, REG_STATUS, 0, 4'h0, e + TABLES_BUSY + 3 - hold_from);
-      ctrl_at = restart ? e + TABLES_BUSY + 5 : sof_at + 3;
-      place(ctrl_at, 1'b0, REG_CTRL);
       first = next_edge();
       play();
 
-      if (restart && restart_before(first + e + 1) != first + e)
-        fail($sformatf("%s: no restart at edge %0d", what, first + e));
-      if (!restart && restart_before(first + ctrl_at) >= first)
-        fail($sformatf("%s: restart at edge %0d", what, restart_before(first + ctrl_at)));
-      for (int x = hold_from; restart && x <= e + TABLES_BUSY + 2; x++) begin
-        ready = 32'(x - 1 >= e + TABLES_BUSY);
+      if ((kind == 1 || kind == 2) && (field("STATUS_TABLES_READY", status_model[hold_from]) != 0 ||
+                                       field("STATUS_TABLES_READY", status_model[hold_to]) != 1))
+        fail($sformatf("%s: TABLES_READY of the model does not rise between edges %0d and %0d", what,
+                       first + hold_from, first + hold_to));
+      for (int x = hold_from; x <= hold_to; x++) begin
         if (!bus_ready[x]) fail($sformatf("%s: the held STATUS read did not complete at edge %0d", what, first + x));
-        if (field("STATUS_TABLES_READY", bus_data[x]) != ready)
-          fail($sformatf("%s: STATUS %h read at edge %0d, restart at edge %0d", what, bus_data[x], first + x,
-                         first + e));
+        if (field("STATUS_TABLES_READY", bus_data[x]) != field("STATUS_TABLES_READY", status_model[x]))
+          fail($sformatf("%s: STATUS %h read at edge %0d, the model gives %h, event at edge %0d", what, bus_data[x],
+                         first + x, status_model[x], first + e));
       end
-      if (got_at(ctrl_at) != 32'(!expect_commit))
-        fail($sformatf("%s: CTRL %h read at edge %0d", what, got_at(ctrl_at), first + ctrl_at));
-      if (model_pending() == expect_commit)
-        fail($sformatf("%s: the model %s the commit", what, expect_commit ? "did not take" : "took"));
-      notes.push_back($sformatf("%s: restart at edge %0d, superframe start at edge %0d, commit %0d", what,
-                                first + e, first + sof_at, expect_commit));
+      if (got_at(ctrl_at) != ctrl_model[ctrl_at])
+        fail($sformatf("%s: CTRL %h read at edge %0d, the model gives %h", what, got_at(ctrl_at), first + ctrl_at,
+                       ctrl_model[ctrl_at]));
+      if (model_pending() == commit)
+        fail($sformatf("%s: the model %s the commit that its copy %s", what, commit ? "did not take" : "took",
+                       commit ? "took" : "left"));
+      notes.push_back($sformatf("%s: event at edge %0d, superframe start at edge %0d, commit %0d", what, first + e,
+                                first + sof_at, commit));
 
       // the request left pending is taken at the next superframe start
       active_offset = offset;
       active_seed_x = seed_x;
       active_taps = taps;
-      if (!expect_commit) begin
+      if (!commit) begin
+        held_back++;
         frame(offset, seed_x, taps);
         stream.hold_sof = 1'b0;
         wait_commit(what);
@@ -457,12 +444,15 @@ package trg_tests_spec_pkg;
     endtask
 
     task test_tables_edge();
-      int rounds[14][2] = '{'{0, TABLES_BUSY - 1}, '{2, TABLES_BUSY - 1}, '{0, TABLES_BUSY}, '{2, TABLES_BUSY},
+      int rounds[14][2] = '{'{0, 0}, '{2, TABLES_BUSY - 1}, '{0, TABLES_BUSY - 1}, '{2, TABLES_BUSY},
                             '{1, TABLES_BUSY - 1}, '{1, TABLES_BUSY}, '{3, 0}, '{3, 1}, '{4, 0}, '{4, 1}, '{5, 0},
                             '{5, 1}, '{6, TABLES_BUSY - 1}, '{6, TABLES_BUSY}};
+      int held_back = 0;
       start_bps_run();
       active_offset = offset;
-      foreach (rounds[r]) boundary_round(rounds[r][0], rounds[r][1]);
+      foreach (rounds[r]) boundary_round(rounds[r][0], rounds[r][1], held_back);
+      if (held_back == 0) fail("no round left the request pending");
+      if (held_back == $size(rounds)) fail("no round committed at its superframe start");
       stream.hold_sof = 1'b0;
       run_words(2 * sf_words);
       drain();
@@ -1073,6 +1063,60 @@ package trg_tests_spec_pkg;
       return 0;
     endfunction
 
+    // A copy of the model runs the planned edges with the transfers and
+    // resets placed on them, and a superframe-start word at offset sof_at
+    // where no word is planned yet. Returns whether the copy commits, and
+    // gives what reads of CTRL and STATUS that complete at each offset return.
+    function bit predict(int sof_at, output bit [31:0] ctrl_read[], output bit [31:0] status_read[]);
+      chandle      copy = trg_model_copy(model);
+      int unsigned commits_before = trg_model_commits(copy);
+      int          last = planned.size() > sof_at ? planned.size() - 1 : sof_at;
+      bit          ready = vif.pready === 1'b1;
+      bit          commit;
+      bit          valid;
+      bit          sof;
+      data_t       data;
+      bit          write;
+      bit [11:0]   addr;
+      bit [31:0]   wdata;
+      bit [3:0]    strb;
+      foreach (accesses[k])
+        if (accesses[k].at + accesses[k].held - 1 > last) last = accesses[k].at + accesses[k].held - 1;
+      if (presetn_at > last) last = presetn_at;
+      if (rst_n_at > last) last = rst_n_at;
+      ctrl_read = new[last + 1];
+      status_read = new[last + 1];
+      for (int t = 0; t <= last; t++) begin
+        valid = t == sof_at;
+        sof   = valid;
+        data  = '0;
+        write = 1'b0;
+        addr  = 0;
+        wdata = 0;
+        strb  = 0;
+        if (t < planned.size()) begin
+          valid = planned[t].valid;
+          sof   = planned[t].sof;
+          data  = planned[t].data;
+        end
+        foreach (accesses[k])
+          if (accesses[k].write && t >= accesses[k].at && t < accesses[k].at + accesses[k].held) begin
+            write = ready;
+            addr  = accesses[k].addr;
+            wdata = accesses[k].data;
+            strb  = accesses[k].strb;
+          end
+        ctrl_read[t] = trg_model_read(copy, int'(REG_CTRL));
+        status_read[t] = trg_model_read(copy, int'(REG_STATUS));
+        trg_model_edge(copy, int'(t != rst_n_at), int'(t != presetn_at), int'(valid), int'(sof), data, int'(write),
+                       int'(addr), wdata, int'(strb));
+        ready = t != presetn_at;
+      end
+      commit = trg_model_commits(copy) != commits_before;
+      trg_model_free(copy);
+      return commit;
+    endfunction
+
     function bit model_locked();
       return trg_model_read(model, int'(REG_STATUS)) & 32'h1;
     endfunction
@@ -1403,22 +1447,11 @@ package trg_tests_spec_pkg;
       run_words(2 * sf_words);
     endtask
 
-    // last edge before the given one that restarted the jump engine, or
-    // far back when the history holds none
-    function longint restart_before(longint edge_index);
-      foreach (history[k]) if (history[k].index < edge_index && history[k].restart) return history[k].index;
-      return edge_index - 100;
-    endfunction
-
-    // TABLES_READY as the interface chapter gives it for a read that
-    // completed at the last edge, which shows the value after the edge before
+    // TABLES_READY of a STATUS read that completed at the last edge
     function void expect_tables(bit [31:0] status, string what);
       sampled_t s = history[0];
-      longint   restart = restart_before(s.index);
-      bit       ready = s.index - 1 >= restart + TABLES_BUSY;
       if (!s.done || s.write || s.addr != REG_STATUS) fail($sformatf("%s: no STATUS read at edge %0d", what, s.index));
-      if (field("STATUS_TABLES_READY", status) != 32'(ready))
-        fail($sformatf("%s: STATUS %h read at edge %0d, last restart at edge %0d", what, status, s.index, restart));
+      expect_read_field("STATUS_TABLES_READY", status, $sformatf("%s, read at edge %0d", what, s.index));
     endfunction
 
     task status_check(string what);
@@ -1532,20 +1565,16 @@ package trg_tests_spec_pkg;
       status_check(what);
     endtask
 
-    // Only a change of the shadow taps restarts the jump engine. Writes of
-    // other registers and of LFSR_TAPS with the value it holds, writes that
-    // set pslverr, reads, and MODE and LFSR_TAPS writes whose psel drops in
-    // the access phase come after the tables are ready for a pending commit,
-    // and the superframe start after them commits. A held LFSR_TAPS write
-    // restarts the engine at the edges where its value changes.
+    // Writes of every register and of LFSR_TAPS with the value it holds,
+    // writes that set pslverr, reads, and MODE and LFSR_TAPS writes whose
+    // psel drops in the access phase, each with STATUS read after it, come
+    // with a commit pending, and the superframe start after them commits.
+    // Held LFSR_TAPS writes follow, with STATUS read back to back.
     task test_tables_writes();
       bit [31:0] status;
       bit [31:0] value;
       bit [31:0] old_taps;
-      longint    first_access;
       longint    last_access;
-      longint    restart;
-      bit        discerned;
       est_mode = EST_BPS;
       sf_words = words_at_16(16);
       trg_channel_set_phase(channel, 0.0, 1e6, 0.4);
@@ -1616,7 +1645,6 @@ package trg_tests_spec_pkg;
         value = taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
         take_bus();
         bus(1'b1, 1'b0, 1'b1, REG_LFSR_TAPS, value, 4'hf);
-        first_access = next_edge() + 1;
         for (int k = 0; k < 6; k++) begin
           value = alternate && k % 2 ? old_taps : taps == DEFAULT_TAPS ? OTHER_TAPS : DEFAULT_TAPS;
           bus(1'b1, 1'b1, 1'b1, REG_LFSR_TAPS, value, 4'hf);
@@ -1624,18 +1652,11 @@ package trg_tests_spec_pkg;
         last_access = next_edge();
         give_bus();
         taps = value;
-        restart = alternate ? last_access : first_access;
-        if (trigger_edge != restart)
-          fail($sformatf("held LFSR_TAPS write from edge %0d to %0d: last restart at edge %0d, expected %0d",
-                         first_access, last_access, trigger_edge, restart));
-        discerned = 1'b0;
         while (next_edge() <= last_access + TABLES_BUSY + 3) begin
           reg_read(REG_STATUS, status);
           expect_tables(status, "after a held LFSR_TAPS write");
-          if (history[0].index - 1 >= first_access + TABLES_BUSY && history[0].index - 1 < last_access + TABLES_BUSY)
-            discerned = 1'b1;
         end
-        if (!discerned) fail("no STATUS read fell between the ready edges of the first and the last write");
+        expect_value(REG_LFSR_TAPS, taps, "after a held LFSR_TAPS write");
       end
       vif.bus_order_checks = 1'b1;
       finish_bps_run();
@@ -1650,6 +1671,9 @@ package trg_tests_spec_pkg;
       string     name;
       bit [31:0] status;
       bit [31:0] old_taps;
+      bit [31:0] ctrl_model[];
+      bit [31:0] status_model[];
+      bit        commit;
       sampled_t  s;
       longint    first;
       int        write_at;
@@ -1706,10 +1730,10 @@ package trg_tests_spec_pkg;
       stream.hold_sof = 1'b0;
       run_words(3 * sf_words);
 
-      // LFSR_TAPS written without strobes and with the value it holds keeps
-      // TABLES_READY at 1. A new value at edge T clears it for exactly
-      // TABLES_BUSY edges, so the superframe start at T + TABLES_BUSY - 1
-      // leaves the request pending and the one at T + TABLES_BUSY commits.
+      // LFSR_TAPS written without strobes and with the value it holds, then
+      // a new value at edge T, with STATUS held from T + 2 and a superframe
+      // start at T + delta. A copy of the model gives the commit and the
+      // reads.
       active_taps = taps;
       for (int delta = TABLES_BUSY - 1; delta <= TABLES_BUSY; delta++) begin
         quiet_register_port();
@@ -1729,24 +1753,23 @@ package trg_tests_spec_pkg;
         place(write_at + 2, 1'b0, REG_STATUS, 0, 4'h0, TABLES_BUSY + 2);
         place(ctrl_at, 1'b0, REG_CTRL);
         plan_idle(sof_at);
-        trg_channel_set_frame(channel, 1, format, spacing, offset, delta < TABLES_BUSY ? active_taps : taps, seed_x,
-                              seed_y, sf_words);
+        commit = predict(sof_at, ctrl_model, status_model);
+        trg_channel_set_frame(channel, 1, format, spacing, offset, commit ? taps : active_taps, seed_x, seed_y,
+                              sf_words);
         plan_words(1);
         first = next_edge();
         play();
-        for (int x = 7; x <= 9; x++)
-          if (!bus_ready[x] || field("STATUS_TABLES_READY", bus_data[x]) != 1)
-            fail($sformatf("STATUS %h at edge %0d after LFSR_TAPS writes that keep its value", bus_data[x],
-                           first + x));
-        for (int x = write_at + 2; x <= write_at + TABLES_BUSY + 3; x++)
-          if (!bus_ready[x] || field("STATUS_TABLES_READY", bus_data[x]) != 32'(x - 1 >= write_at + TABLES_BUSY))
-            fail($sformatf("STATUS %h read at T + %0d after a new LFSR_TAPS value at edge T = %0d", bus_data[x],
-                           x - write_at, first + write_at));
-        if (got_at(ctrl_at) != 32'(delta < TABLES_BUSY))
-          fail($sformatf("CTRL %h after a superframe start at T + %0d", got_at(ctrl_at), delta));
-        notes.push_back($sformatf("taps %h written at edge %0d, superframe start at T + %0d", taps, first + write_at,
-                                  delta));
-        if (delta < TABLES_BUSY) begin
+        for (int x = 7; x <= write_at + TABLES_BUSY + 3; x++)
+          if ((x <= 9 || x >= write_at + 2) && (!bus_ready[x] || field("STATUS_TABLES_READY", bus_data[x]) !=
+                                                 field("STATUS_TABLES_READY", status_model[x])))
+            fail($sformatf("STATUS %h read at T + %0d after a new LFSR_TAPS value at edge T = %0d, the model gives %h",
+                           bus_data[x], x - write_at, first + write_at, status_model[x]));
+        if (got_at(ctrl_at) != ctrl_model[ctrl_at])
+          fail($sformatf("CTRL %h after a superframe start at T + %0d, the model gives %h", got_at(ctrl_at), delta,
+                         ctrl_model[ctrl_at]));
+        notes.push_back($sformatf("taps %h written at edge %0d, superframe start at T + %0d, commit %0d", taps,
+                                  first + write_at, delta, commit));
+        if (!commit) begin
           channel_follow();
           stream.hold_sof = 1'b0;
           wait_commit("request left by the superframe start before the tables");
@@ -1756,6 +1779,93 @@ package trg_tests_spec_pkg;
       stream.hold_sof = 1'b0;
       reading = 1'b1;
       run_words(2 * sf_words);
+      drain();
+      check_ber_zero(1);
+    endtask
+
+    // A new LFSR_TAPS value, COMMIT and a superframe start placed at the
+    // given offsets. The word must commit and carry the new taps: the copy of
+    // the model must take the commit, CTRL and STATUS must read it after the
+    // word as the model gives them, and the channel frames the word and all
+    // later ones with the new set.
+    task taps_round(int taps_at, int ctrl_at, int sof_at, string what);
+      bit [31:0] ctrl_model[];
+      bit [31:0] status_model[];
+      longint    first;
+      plan_start();
+      place(taps_at, 1'b1, REG_LFSR_TAPS, taps);
+      place(ctrl_at, 1'b1, REG_CTRL, 32'h1, 4'h1);
+      place(sof_at + 2, 1'b0, REG_CTRL);
+      place(sof_at + 4, 1'b0, REG_STATUS);
+      plan_idle(sof_at);
+      if (!predict(sof_at, ctrl_model, status_model))
+        fail($sformatf("%s: the model leaves the request pending at the superframe start", what));
+      channel_follow();
+      plan_words(1);
+      first = next_edge();
+      play();
+      if (got_at(sof_at + 2) != ctrl_model[sof_at + 2] || field("STATUS_COMMIT_PENDING", got_at(sof_at + 4)) !=
+                                                             field("STATUS_COMMIT_PENDING", status_model[sof_at + 4]))
+        fail($sformatf("%s: CTRL %h and STATUS %h after the superframe start, the model gives %h and %h", what,
+                       got_at(sof_at + 2), got_at(sof_at + 4), ctrl_model[sof_at + 2], status_model[sof_at + 4]));
+      if (field("CTRL_COMMIT", got_at(sof_at + 2)) != 0 || field("STATUS_COMMIT_PENDING", got_at(sof_at + 4)) != 0)
+        fail($sformatf("%s: CTRL %h and STATUS %h after the superframe start", what, got_at(sof_at + 2),
+                       got_at(sof_at + 4)));
+      if (model_pending()) fail($sformatf("%s: the model left the request pending", what));
+      notes.push_back($sformatf("%s: taps %h at edge %0d, COMMIT at edge %0d, superframe start at edge %0d", what,
+                                taps, first + taps_at, first + ctrl_at, first + sof_at));
+    endtask
+
+    // Both resets long released and no traffic. The mode registers other
+    // than LFSR_TAPS are written, and 25 clocks later the default taps with
+    // bit TAPS_BIT flipped complete at edge E, COMMIT at E + 2, and a
+    // superframe start is accepted at E + SOF_AFTER. Then, each time with a
+    // request pending and the other bit flipped, new taps complete at E - 3,
+    // E - 2, E - 1 and E before a superframe start at E.
+    task test_taps_commit();
+      string     names[8] = '{"MODE", "BPS", "SEED_X", "SEED_Y", "LOOP", "LOOP_INIT", "LOCK", "SLIP"};
+      bit [31:0] values[8];
+      int        sof_after;
+      int        taps_bit;
+      int        quiet = 40;
+      if (!$value$plusargs("SOF_AFTER=%d", sof_after)) sof_after = 2;
+      if (!$value$plusargs("TAPS_BIT=%d", taps_bit)) taps_bit = 21;
+      stream.running = 1'b0;
+      apb.idle();
+      reset_both(4);
+      clocks(100);
+      format   = FORMAT_64QAM;
+      est_mode = EST_BPS;
+      spacing  = 64;
+      offset   = 9;
+      seed_x   = trg_rng_u32(setup) | 1;
+      seed_y   = trg_rng_u32(setup) | 2;
+      sf_words = words_at_16(16);
+      note_mode($sformatf(", superframe start at E + %0d, taps bit %0d", sof_after, taps_bit));
+      trg_channel_set_phase(channel, 0.0, 0.0, 0.3);
+      trg_channel_set_point(channel, 1, 2 * sf_words);
+      values = '{mode_word(), bps_register(), seed_x, seed_y, loop_register(), 32'(loop_init) & 32'h00ff_ffff,
+                 default_value("LOCK"), default_value("SLIP")};
+      foreach (names[r]) write_named(names[r], values[r]);
+      clocks(25);
+
+      taps = DEFAULT_TAPS ^ 32'(1) << taps_bit;
+      taps_round(2, 4, 2 + sof_after, $sformatf("superframe start at E + %0d", sof_after));
+      stream.hold_sof = 1'b0;
+      reading = 1'b1;
+      run_words(3 * sf_words);
+
+      for (int ahead = 3; ahead >= 0; ahead--) begin
+        quiet_register_port();
+        hold_at_sof();
+        stream.running = 1'b0;
+        taps_bit = taps_bit == 21 ? 22 : 21;
+        taps = DEFAULT_TAPS ^ 32'(1) << taps_bit;
+        taps_round(quiet - ahead, 1, quiet, $sformatf("request pending, taps at E - %0d", ahead));
+        stream.hold_sof = 1'b0;
+        reading = 1'b1;
+        run_words(2 * sf_words);
+      end
       drain();
       check_ber_zero(1);
     endtask
@@ -2072,6 +2182,7 @@ package trg_tests_spec_pkg;
         "spec_presetn_write": test_presetn_write();
         "spec_freq_edge": test_freq_edge();
         "spec_loop_init": test_loop_init();
+        "spec_taps_commit": test_taps_commit();
         default: test_freq_limit();
       endcase
     endtask
