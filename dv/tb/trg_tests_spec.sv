@@ -1784,10 +1784,11 @@ package trg_tests_spec_pkg;
     endtask
 
     // A new LFSR_TAPS value, COMMIT and a superframe start placed at the
-    // given offsets. The word must commit and carry the new taps: the copy of
-    // the model must take the commit, CTRL and STATUS must read it after the
-    // word as the model gives them, and the channel frames the word and all
-    // later ones with the new set.
+    // given offsets, and the rest of the superframe without a gap. The word
+    // must commit and carry the new taps: the copy of the model must take the
+    // commit, CTRL and STATUS must read it after the word as the model gives
+    // them, and the channel frames the word and all later ones with the new
+    // set.
     task taps_round(int taps_at, int ctrl_at, int sof_at, string what);
       bit [31:0] ctrl_model[];
       bit [31:0] status_model[];
@@ -1801,7 +1802,7 @@ package trg_tests_spec_pkg;
       if (!predict(sof_at, ctrl_model, status_model))
         fail($sformatf("%s: the model leaves the request pending at the superframe start", what));
       channel_follow();
-      plan_words(1);
+      plan_words(sf_words);
       first = next_edge();
       play();
       if (got_at(sof_at + 2) != ctrl_model[sof_at + 2] || field("STATUS_COMMIT_PENDING", got_at(sof_at + 4)) !=
@@ -1834,7 +1835,7 @@ package trg_tests_spec_pkg;
       apb.idle();
       reset_both(4);
       clocks(100);
-      format   = FORMAT_64QAM;
+      format   = FORMAT_16QAM;
       est_mode = EST_BPS;
       spacing  = 64;
       offset   = 9;
