@@ -396,7 +396,7 @@ void trg_channel_set_step(void *channel, long symbol, double radians) {
   channel_t *c = channel;
   if (c->steps == MAX_STEPS || symbol < c->symbol_count) {
     fprintf(stderr, "trg_channel: step at symbol %ld refused\n", symbol);
-    return;
+    abort();
   }
   c->step_at[c->steps] = symbol;
   c->step[c->steps] = radians;
@@ -720,6 +720,19 @@ int trg_channel_turn(void *channel, long first, long last, int p) {
   for (int r = 1; r < 4; r++)
     if (errors[r] < errors[turn]) turn = r;
   return turn;
+}
+
+int trg_channel_symbol_turn(void *channel, long symbol, int p) {
+  channel_t *c = channel;
+  long index = symbol / c->lanes;
+  int lane = (int)(symbol % c->lanes);
+  word_rec *w = &c->ring[index % RING_WORDS];
+  if (symbol < 0 || w->index != index || !w->received || w->pilot[lane]) return -1;
+  const uint8_t *errors = &w->errors[4 * (p * c->lanes + lane)];
+  if (errors[0] == 0) return 0;
+  for (int r = 1; r < 4; r++)
+    if (errors[r] == 0) return r;
+  return 0;
 }
 
 double trg_channel_bits(void *channel, int point) { return ((channel_t *)channel)->stats[point].bits; }
