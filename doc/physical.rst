@@ -91,12 +91,12 @@ that pass between units are these:
    * - ``trg_cfg_if``
      - trg_csr
      - trg_ingress
-     - Active set and seeds, shadow set with seeds and taps, commit request
+     - Active set and seeds, shadow set with seeds, shadow taps as they
+       will stand after the next edge, commit request
    * - ``trg_cfg_if``
      - trg_ingress
      - trg_csr
-     - Superframe flag of the word in the input register, done flag and
-       taps of the jump engine
+     - Superframe flag of the word in the input register, TABLES_READY
    * - ``trg_cfg_if``
      - trg_csr
      - trg_fo_track
@@ -124,7 +124,7 @@ that pass between units are these:
    * - ``trg_pilot_if``
      - trg_ingress
      - trg_pilot_est
-     - Pilot slots of the word
+     - Pilot slots of the word, and their codes one clock later
    * - ``trg_est_if``
      - trg_pilot_est
      - trg_interp, trg_fo_track
@@ -265,9 +265,11 @@ with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
 step together, and peak memory the larger of the two. The trg_interp and
 trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est with
-``SYN_CORES=2``, trg_ingress with ``SYN_CORES=8`` beside simulations, and
-trg_fo_track, trg_slip and trg_csr with ``SYN_CORES=6`` beside the
-gate-level run.
+``SYN_CORES=2``, trg_fo_track and trg_slip with ``SYN_CORES=6`` beside the
+gate-level run, and trg_ingress and trg_csr with ``SYN_CORES=4`` in one run
+of ``make synth SYN_UNITS="trg_ingress trg_csr"``, which took 5 min 9 s.
+The trg_pilot_est row was measured on the RTL before its first product
+stage took the pilot codes one clock after the slots.
 
 .. list-table::
    :header-rows: 1
@@ -282,12 +284,12 @@ gate-level run.
      - Peak memory
      - Measured by
    * - trg_ingress
-     - 199,530
-     - 779
-     - 45,916
-     - -73.6
-     - 0:04:53
-     - 1,194 MB
+     - 180,493
+     - 705
+     - 43,532
+     - 273.4
+     - 0:04:28
+     - 1,119 MB
      - ``make synth SYN_UNITS=trg_ingress``
    * - trg_pilot_est
      - 198,983
@@ -338,22 +340,18 @@ gate-level run.
      - 9,367 MB
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
-     - 9,032
+     - 9,061
      - ``-``
-     - 1,217
-     - 802.5
-     - 0:00:33
-     - 380 MB
+     - 1,233
+     - 816.9
+     - 0:00:37
+     - 383 MB
      - ``make synth SYN_UNITS=trg_csr``
 
 Every unit is synthesized and timed on its own, so the command of a row
 gives the same figures. trg_comp meets the clock with about 4,590 cells per
-lane and polarization. trg_ingress misses it by 73.6 ps with a total
-negative slack of 6,738 ps over pilot sine and cosine registers, and total
-negative slack is zero in every other unit. With the flow's speed script
-(``make synth SYN_UNITS=trg_ingress SYN_FLOW_ARGS=SYNTH_MINIMUM_KEEP_SIZE=2000``)
-trg_ingress misses by 119.3 ps, on the path from the active pilot offset.
-The worst paths are these:
+lane and polarization. Total negative slack is zero in every unit. The worst
+paths are these:
 
 .. list-table::
    :header-rows: 1
@@ -363,10 +361,9 @@ The worst paths are these:
      - Start
      - End
    * - trg_ingress
-     - ``run_taps`` of the jump engine (``trg_lfsr_jump``)
-     - ``pilots.sin_theta``, through the comparison that gives TABLES_READY,
-       the commit of the word, the selection of the pilot code over the word
-       and the sine table
+     - ``sof_s1``, the superframe flag of the word in the input register
+     - ``pilots.sin_theta``, through the commit of the word, the slot
+       selection over the word and the sine table
    * - trg_pilot_est
      - ``wrap_up_q`` (``trg_pilot_est_slope``)
      - ``slope_err``, through the wrap count over all 16 estimates
@@ -416,21 +413,21 @@ figures are taken before placement and include no wire delay.
      - Shortest (ps)
      - Measured by
    * - WC
-     - 355.9
-     - 51.0
+     - 362.6
+     - 62.4
      - ``make synth SYN_UNITS=trg_csr``
    * - BC
-     - 173.9
-     - 24.3
+     - 180.5
+     - 30.7
      - ``make synth SYN_UNITS=trg_csr``
 
-The longest path at WC ends at ``prdata[24]``.
+The longest path at WC ends at ``prdata[18]``.
 
 The constraint file has no budget of its own for the APB ports. They take
 the delays of every data port, a maximum of 341.3 ps and a minimum of
 85.3 ps. A path from an APB input to an APB output therefore has
 1706.7 - 341.3 - 341.3 = 1024.0 ps, of which the longest read path takes
-355.9 ps at WC, leaving 668.1 ps. Both minimum delays are positive, so the
+362.6 ps at WC, leaving 661.4 ps. Both minimum delays are positive, so the
 hold requirement at an APB output is met by a path of any delay.
 
 Unit structure
@@ -1003,7 +1000,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - Peak memory
      - Port delays
      - Measured by
-   * - trg_csr
+   * - trg_csr, RTL before the current commit rule
      - ``-``
      - 9,418
      - 259.3
@@ -1014,7 +1011,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 5,148 MB
      - output register
      - ``make pnr UNIT=trg_csr SYN_CORES=8``
-   * - trg_pilot_est
+   * - trg_pilot_est, RTL before the current commit rule
      - 16
      - 21,078
      - 188.9
@@ -1036,7 +1033,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 7,358 MB
      - output register
      - ``make pnr UNIT=trg_fo_track SYN_CORES=8``
-   * - trg_ingress
+   * - trg_ingress, RTL before the current commit rule
      - 16
      - 36,933
      - 19.7
@@ -1094,10 +1091,14 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit ran
-with the constraint file of this revision. trg_csr, trg_fo_track,
-trg_ingress and trg_slip ran on the RTL of this revision, and trg_pilot_est
-and trg_comp on an earlier revision. No module file, wrapper or
-interface that those two units read has changed since.
+with the constraint file of this revision. trg_fo_track and trg_slip ran on
+the RTL of this revision, and trg_comp on an earlier revision, and no module
+file, wrapper or interface that trg_comp reads has changed since. trg_csr,
+trg_ingress and trg_pilot_est ran on the RTL before the current commit rule,
+in which a commit waited for the jump tables after a change of LFSR_TAPS,
+the pilot codes left trg_ingress with the slots and trg_pilot_est held them
+for its first product stage. Their layouts have not been repeated on the
+RTL of this revision.
 
 trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
 of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
