@@ -649,13 +649,15 @@ Test plan
        the shadow set reads its defaults, and TABLES_READY is 0 in the first
        cycle after the reset and then read back to back.
    * - ``spec_tables_edge``
-     - Superframe starts with a request pending at exactly e + 3 (no commit)
-       and e + 4 (commit) after a restart of the jump engine at edge e by a
-       new LFSR_TAPS value, by ``rst_n``, and by the register file reset
-       over other and over the default taps, with a held STATUS read across
-       the edge where TABLES_READY rises. After a MODE write and an
-       LFSR_TAPS write without strobes or of the value it holds, a
-       superframe start at e or e + 1 commits.
+     - Superframe starts with a request pending at e + 3 and e + 4 after
+       ``rst_n`` or the register file reset at edge e, over other and over
+       the default taps, at e and e + 3 after a new LFSR_TAPS value, and at e
+       and e + 1 after a MODE write and an LFSR_TAPS write without strobes or
+       of the value it holds. STATUS is held from e + 2 across the edge where
+       TABLES_READY rises after a reset. A copy of the model runs each round
+       first and gives the commit and every read, and the channel frames the
+       word with the set that the model gives it. At least one round must
+       leave the request pending and one must commit.
    * - ``spec_commit_meet``
      - Reads of CTRL, STATUS and MODE at a commit edge. COMMIT written at a
        commit edge (taken by that commit) and at the edge after it
@@ -725,18 +727,28 @@ Test plan
        and LFSR_TAPS, and MODE and LFSR_TAPS writes with ``psel`` low in
        the access phase, each followed by a read of STATUS that must show
        the tables ready. The next superframe start commits.
-       A held LFSR_TAPS write of one new value must then restart the engine
-       at its first edge only, and one whose data alternates at every edge,
-       with STATUS read back to back until the tables are ready again. The
-       bus order assertions are held off for the sequences outside APB4.
+       Held LFSR_TAPS writes of one new value and of data that alternates at
+       every edge follow, with STATUS read back to back after them against
+       the model. The bus order assertions are held off for the sequences
+       outside APB4.
    * - ``spec_commit_early``
      - MODE written at edge E, COMMIT at E + 2 and a superframe start at
        E + 10, which must commit, with STATUS and CTRL read around it. Then
-       LFSR_TAPS writes without strobes and of the value it holds, which
-       keep TABLES_READY, and a new value at edge T, after which STATUS held
-       from T + 2 must show TABLES_READY 0 after edges T to T + 3. A
-       superframe start at T + 3 leaves the request pending and one at
-       T + 4 commits.
+       LFSR_TAPS writes without strobes and of the value it holds, and a new
+       value at edge T with STATUS held from T + 2 and a superframe start at
+       T + 3 or T + 4. A copy of the model gives the commit and the reads.
+   * - ``spec_taps_commit``
+     - Both resets long released and no traffic. MODE, BPS, the seeds, LOOP,
+       LOOP_INIT, LOCK and SLIP are written, and 25 clocks later a new
+       LFSR_TAPS value (the default with bit 21 or bit 22 flipped) completes
+       at edge E, COMMIT at E + 2, and a superframe start is accepted at
+       E + 2 (``spec_taps_commit_e2``) or E + 3 (``spec_taps_commit_e3``).
+       Then, each with a request pending, new taps complete at E - 3, E - 2,
+       E - 1 and E before a superframe start at E. Every one of these words
+       must commit: the model must take it, CTRL.COMMIT and
+       STATUS.COMMIT_PENDING must read 0 after it, and the channel frames it
+       and the words after it with the new set, so pilots on the old taps
+       would show in the scoreboard and in the bit errors.
    * - ``spec_presetn_write``
      - Writes of SEED_X and MODE whose access phase ends at the only edge at
        which ``presetn`` is sampled low. Each completes without
@@ -1467,14 +1479,13 @@ Functional coverage
 
 The monitor of the top-level testbench prints one ``COVER`` line per test,
 also when the test fails. It follows the active register set through the
-bit-true model: a word accepted with a superframe start while STATUS shows
-COMMIT_PENDING and TABLES_READY commits the shadow MODE and BPS registers, and
-a datapath reset restores the defaults. Every framed word is counted under its
-format, estimation mode, spacing, polarization averaging, number of phases,
-averaging mode, window and joint setting, with each reserved encoding as a bin
-of its own. A word in pilot and BPS mode or in blind mode also marks one of the
-144 BPS combinations of format, phases, span, averaging mode, window and
-joint. The line also counts valid gaps (and those between two BPS words of one
+bit-true model: a word at which the model commits copies the shadow MODE and
+BPS registers, and a datapath reset restores the defaults. Every framed word is
+counted under its format, estimation mode, spacing, polarization averaging,
+number of phases, averaging mode, window and joint setting, with each reserved
+encoding as a bin of its own. A word in pilot and BPS mode or in blind mode
+also marks one of the 144 BPS combinations of format, phases, span, averaging
+mode, window and joint. The line also counts valid gaps (and those between two BPS words of one
 superframe), commits (those that change MODE or BPS, and those on a word that
 directly follows another), datapath resets after traffic, register resets
 after the first, slip flags per polarization, and lock losses and
