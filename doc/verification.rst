@@ -555,8 +555,8 @@ Test plan
    * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
      - Every value of every BPS field in all formats, gaps inside averaging
        windows, and commits of BPS fields under traffic. ``bps_commit``
-       holds each superframe start back until the jump tables are ready, so
-       every one of its commits follows a gap.
+       holds each superframe start back for 24 clocks after a MODE write,
+       so every one of its commits follows a gap.
    * - ``bps_walk``
      - All 144 combinations of format, phases, span, averaging, window and
        joint or per-polarization averaging, committed in a seeded order under
@@ -978,12 +978,13 @@ channel. For one configuration and seed it writes the stimulus of every clock
 output word of the model with the cycle in which it is due to
 ``expected.txt``. The stimulus holds both resets low for four clocks, writes
 BPS, LOOP, LOOP_INIT, SLIP, LOCK, MODE, LFSR_TAPS, SEED_X and SEED_Y, requests
-a commit, and holds the first superframe start until the jump tables are
-ready. The words follow with random gaps. Idle clocks carry changing data and
-a random ``in_sof``, which the block must ignore. STATUS is read every 16
-clocks alongside the traffic, and after the drain a snapshot is taken and
-STATUS, FREQ, the six counters and both power registers are read. The vectors
-are written at run time and are not committed.
+a commit, and holds the first superframe start back for 24 clocks after the
+LFSR_TAPS write. The words follow with random gaps. Idle clocks carry
+changing data and a random ``in_sof``, which the block must ignore. STATUS
+is read every 16 clocks alongside the traffic, and after the drain a
+snapshot is taken and STATUS, FREQ, the six counters and both power
+registers are read. The vectors are written at run time and are not
+committed.
 
 .. list-table::
    :header-rows: 1
