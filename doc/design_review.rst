@@ -52,9 +52,10 @@ Architecture review
        against a ceiling of 400, summed over the group modules and the glue.
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,173 cells per lane).
-       ``make pnr`` has passed for trg_csr, trg_pilot_est, trg_fo_track,
-       trg_ingress, trg_slip and trg_comp, and has not run for trg_interp
-       and trg_bps (known issue).
+       ``make pnr`` has passed for trg_fo_track, trg_slip and trg_comp,
+       and for trg_csr, trg_pilot_est and trg_ingress on the RTL before the
+       current commit rule. It has not run for trg_interp and trg_bps
+       (known issue).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.
@@ -138,15 +139,19 @@ Architecture review
      - Sixteen unrolled LFSR steps with programmable taps form a one-clock
        loop of about twice the period.
      - major
-     - GF(2) jump matrix built by a sequential engine from the shadow taps.
-       A commit waits until the tables are ready.
+     - GF(2) jump matrix built from the shadow taps by an engine of two
+       pipeline stages. trg_csr hands the engine the taps one edge ahead,
+       so the tables for taps written at edge E are ready at E + 1 and no
+       commit waits for them.
      - ``lfsr_jump`` (non-default taps, random seeds, commits from S = 32
-       to 64 and 128 under traffic, no bit error), the ``commit`` proof
-       (``a_tables_ready``), and the slack of trg_ingress at LANES = 256.
-     - Pass at LANES = 16. The proof passes. trg_ingress misses the clock
-       at LANES = 256 by 73.6 ps before placement, on the path from the
-       engine's taps through TABLES_READY and the commit to the pilot sine
-       (known issue), and meets it in the layout at LANES = 16.
+       to 64 and 128 under traffic, no bit error), ``spec_taps_commit``
+       (new taps at E, COMMIT at E + 2 and a superframe start at E + 2 or
+       E + 3, then a pending request and new taps at E - 3 to E before a
+       superframe start at E, each of which must commit on the new taps),
+       the ``commit`` proof (``a_tables_ready``, ``a_taps_next``), and the
+       slack of trg_ingress at LANES = 256.
+     - Pass at LANES = 16 and 4. The proof passes. trg_ingress +273.4 ps
+       at LANES = 256 before placement.
    * - 10
      - The known pilot values reached only the estimator, so slip check and
        error power had nothing to compare with.
@@ -236,10 +241,16 @@ Later architecture changes
        after presetn depended on whether the unknown taps of the first run
        equalled the defaults.
      - major
-     - The register file reset restarts the jump engine like rst_n.
-     - ``spec_presetn_write`` and ``spec_tables_edge`` (presetn over the
-       default taps), and the TABLES_READY checker in every test.
-     - Pass at LANES = 16 and 4.
+     - TABLES_READY restarts its start-up of four edges after either
+       reset, whatever the taps, and no register write clears it.
+     - ``spec_presetn_write`` and ``spec_tables_edge`` (``rst_n`` and
+       presetn over other and over the default taps, new taps, and writes
+       that keep the taps), ``spec_tables_writes`` and
+       ``spec_commit_early`` (writes of every register with a request
+       pending), ``regs_collisions`` (new taps and a MODE write just before
+       a superframe start with a request pending), the ``commit`` proof
+       (``a_tables_ready``), and the TABLES_READY checker in every test.
+     - Pass at LANES = 16 and 4. The proof passes.
    * - 5
      - A wrong pilot followed by one that fails the floor is confirmed, so
        its turn runs to the largest step of the segment after them.
