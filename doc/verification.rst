@@ -555,7 +555,7 @@ Test plan
    * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
      - Every value of every BPS field in all formats, gaps inside averaging
        windows, and commits of BPS fields under traffic. ``bps_commit``
-       holds each superframe start back until the jump tables are ready, so
+       holds each superframe start back for 24 clocks after its writes, so
        every one of its commits follows a gap.
    * - ``bps_walk``
      - All 144 combinations of format, phases, span, averaging, window and
@@ -720,13 +720,13 @@ Test plan
        and shadow writes and a commit request land and are committed after
        the reset.
    * - ``spec_tables_writes``
-     - With a commit pending and the jump tables ready, writes of MODE,
+     - With a commit pending and TABLES_READY at 1, writes of MODE,
        BPS, the seeds, LOOP, LOOP_INIT, LOCK, SLIP and CTRL, a write of
        LFSR_TAPS with the value it holds, writes to read-only offsets and to
        offsets that differ from MODE or LFSR_TAPS above bit 6, reads of MODE
        and LFSR_TAPS, and MODE and LFSR_TAPS writes with ``psel`` low in
-       the access phase, each followed by a read of STATUS that must show
-       the tables ready. The next superframe start commits.
+       the access phase, each followed by a read of STATUS whose
+       TABLES_READY must match the model. The next superframe start commits.
        Held LFSR_TAPS writes of one new value and of data that alternates at
        every edge follow, with STATUS read back to back after them against
        the model. The bus order assertions are held off for the sequences
@@ -978,9 +978,9 @@ channel. For one configuration and seed it writes the stimulus of every clock
 output word of the model with the cycle in which it is due to
 ``expected.txt``. The stimulus holds both resets low for four clocks, writes
 BPS, LOOP, LOOP_INIT, SLIP, LOCK, MODE, LFSR_TAPS, SEED_X and SEED_Y, requests
-a commit, and holds the first superframe start until the jump tables are
-ready. The words follow with random gaps. Idle clocks carry changing data and
-a random ``in_sof``, which the block must ignore. STATUS is read every 16
+a commit, and holds the first superframe start for 24 clocks after the last
+MODE or LFSR_TAPS write. The words follow with random gaps. Idle clocks carry
+changing data and a random ``in_sof``, which the block must ignore. STATUS is read every 16
 clocks alongside the traffic, and after the drain a snapshot is taken and
 STATUS, FREQ, the six counters and both power registers are read. The vectors
 are written at run time and are not committed.
