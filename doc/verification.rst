@@ -593,12 +593,12 @@ Test plan
    * - ``false_slips``
      - Lone pilots turned by a quarter turn in the channel at QPSK 7 dB and
        16QAM 8 dB. Outside blind mode no slip flag may appear. In blind mode
-       a lone turned pilot is left out unless noise brings a neighbour within
-       pi/4 of it, which turns that neighbour as well, so a payload segment
-       may be turned only where noise turned a neighbour of the pilot, and
-       the count of turned segments may exceed the
-       expected count of such pairs by at most three standard deviations
-       and one. ``false_slips_block_two_pilots`` (16 dB, two pilots in one
+       a lone turned pilot is left out unless the noise of the pilot and of a
+       neighbour brings the two within pi/4 of each other. The count of
+       turned segments may exceed the count expected from pilots received in
+       error next to a lone one by at most three standard deviations and
+       one, and the log gives the turned segments next to the lone pilots
+       apart. ``false_slips_block_two_pilots`` (16 dB, two pilots in one
        block, ``+STRICT``) may turn none.
    * - ``loop_step``, ``loop_ramp``
      - Frequency steps through 0, +/-100 and +/-200 MHz at every spacing in
@@ -827,8 +827,9 @@ Test plan
        and 21. No payload symbol from the pilot before to the second pilot
        after may come out turned, where a symbol is turned when it equals a
        quarter turn of the sent symbol and differs from the sent one. The
-       turned pilot is left out, so no word from the pilot before it to the
-       second pilot after it may carry a slip flag.
+       turned pilot is left out, so its word may carry no slip flag where it
+       holds no other pilot. The search can still slip across the carrier
+       step, and the pilot after it then counts a slip.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.

@@ -10,6 +10,7 @@ package trg_tests_modes_pkg;
   import "DPI-C" function real trg_channel_longest(chandle channel, int point);
   import "DPI-C" function real trg_channel_bad_pilots(chandle channel, int point);
   import "DPI-C" function void trg_channel_set_skew(chandle channel, real radians);
+  import "DPI-C" function int trg_channel_turn(chandle channel, longint first, longint last, int p);
 
   localparam bit [11:0] REG_SLIPS_Y = 12'h044;
   localparam bit [11:0] REG_CORR_X  = 12'h048;
@@ -550,13 +551,32 @@ package trg_tests_modes_pkg;
       drain_after_lock();
     endtask
 
+    // payload segments on either side of each lone turned pilot, once the
+    // next pilot is out: turned, checked, not received
+    function void lone_segments(ref longint pilots[$], input bit final_check, ref longint counts[3]);
+      longint pilot;
+      int     turn;
+      while (pilots.size() > 0 && (final_check || out_words > word_of(pilots[0] + spacing) + 2)) begin
+        pilot = pilots.pop_front();
+        for (int p = 0; p < 2; p++)
+          for (int side = 0; side < 2; side++) begin
+            turn = trg_channel_turn(channel, pilot + 1 - (1 - side) * spacing, pilot - 1 + side * spacing, p);
+            if (turn < 0) counts[2]++;
+            else if (turn != 0) counts[0]++;
+            counts[1]++;
+          end
+      end
+    endfunction
+
     // lone pilots turned by a quarter turn in the channel, at low SNR
     // without phase noise. Outside blind mode nothing is declared. In blind
     // mode a lone wrong pilot lies more than pi/4 from both neighbours and is
-    // left out, so it turns no payload. It is kept only where noise brings a
-    // neighbour within pi/4 of it, and such a neighbour is received in error
-    // too, so a segment may be turned only where a neighbouring pilot is
-    // received in error, and none at all without noise pairs (STRICT).
+    // left out, so it turns no payload. It is kept where the noise of the
+    // pilot and of a neighbour brings the two within pi/4 of each other. The
+    // turned segments of the run are held to the count expected if each
+    // needed a neighbour received in error, plus three standard deviations
+    // and one, and none at all without noise pairs (STRICT). The segments
+    // next to the lone pilots are counted apart for the log.
     task test_false_slips();
       real snr = 7.0;
       bit strict;
@@ -569,6 +589,8 @@ package trg_tests_modes_pkg;
       real expected;
       real allowed;
       bit [31:0] counters[6];
+      longint pilots[$];
+      longint lone[3];
       int settle = words_at_16(48);
       choose_mode(EST_BLIND, FORMAT_QPSK);
       void'($value$plusargs("SNR=%f", snr));
@@ -585,12 +607,18 @@ package trg_tests_modes_pkg;
         trg_channel_set_step(channel, pilot, PI / 2);
         trg_channel_set_step(channel, pilot + 1, -PI / 2);
         turned_words.push_back(word_of(pilot));
+        pilots.push_back(pilot);
         run_words(word_of(pilot) - word + words_at_16(7 + trg_rng_below(rng, 5)));
+        lone_segments(pilots, 1'b0, lone);
       end
       quiet_register_port();
       read_counters(counters);
       drain();
+      lone_segments(pilots, 1'b1, lone);
       note_channel(0, "stream");
+      notes.push_back($sformatf("%0d of %0d segments next to a lone turned pilot turned, %0d not received, %0.0f of about %0d turned in all",
+                                lone[0], lone[1], lone[2], trg_channel_turned(channel, 0),
+                                2 * (out_words - settle) * lanes / spacing));
       notes.push_back($sformatf("%0d lone pilots turned, counters: slips %0d %0d, corrected %0d %0d",
                                 turned_words.size(), counters[0], counters[1], counters[2], counters[3]));
       if (turned_words.size() < 10) fail("too few turned pilots");

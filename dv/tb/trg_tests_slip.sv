@@ -511,15 +511,18 @@ package trg_tests_slip_pkg;
                        trg_channel_outlived(channel, 0), trg_channel_turned(channel, 0)));
     endtask
 
-    // every payload symbol of the segments around a lone turned pilot, and
-    // the slip flags of their words, once the last word is out
-    function void check_lone_pilots(ref longint pilots[$], input bit final_check, ref longint counts[5]);
+    // every payload symbol of the segments around a lone turned pilot, once
+    // the last word is out, and the slip flags of the word of the pilot
+    // where no other pilot shares it
+    function void check_lone_pilots(ref longint pilots[$], input bit final_check, ref longint counts[6]);
       longint pilot;
       int     turn;
       while (pilots.size() > 0 && (final_check || out_words > word_of(pilots[0] + 2 * spacing) + 2)) begin
         pilot = pilots.pop_front();
-        for (int p = 0; p < 2; p++)
-          counts[4] += slips_between(p, word_of(pilot - spacing), word_of(pilot + 2 * spacing));
+        if (word_of(pilot - spacing) != word_of(pilot) && word_of(pilot + spacing) != word_of(pilot)) begin
+          for (int p = 0; p < 2; p++) counts[4] += slips_between(p, word_of(pilot), word_of(pilot));
+          counts[5]++;
+        end
         for (longint n = pilot - spacing + 1; n < pilot + 2 * spacing; n++) begin
           if ((n - pilot) % spacing == 0) continue;
           for (int p = 0; p < 2; p++) begin
@@ -537,17 +540,17 @@ package trg_tests_slip_pkg;
     // quarter turn off on both polarizations and the carrier steps by STEP
     // radians at the 16th symbol after it, with pilots j - 1 to j + 2
     // otherwise right. Each of the EVENTS pilots is ten or more spacings from
-    // the last. No payload symbol around it may come out turned, and because
-    // pilot j lies more than pi/4 from both neighbours it is left out, so the
-    // offset stays and no word from pilot j - 1 to pilot j + 2 may carry a
-    // slip flag.
+    // the last. No payload symbol around it may come out turned. Pilot j
+    // lies more than pi/4 from both neighbours, so it is left out and keeps
+    // the offset in force, and its word may carry no slip flag. The search
+    // can still slip across the carrier step, which pilot j + 1 then counts.
     task test_slip_lone_step();
       real    step = 0.45;
       int     events = 48;
       int     placed;
       longint next;
       longint pilots[$];
-      longint counts[5];
+      longint counts[6];
       est_mode = EST_BLIND;
       format   = FORMAT_16QAM;
       spacing  = 32;
@@ -583,14 +586,15 @@ package trg_tests_slip_pkg;
       drain();
       check_lone_pilots(pilots, 1'b1, counts);
       note_channel(0, "stream");
-      notes.push_back($sformatf("%0d lone turned pilots, %0d payload symbols checked, %0d turned between pilot and step, %0d elsewhere, %0d slip flags around them, %0d lock rises",
-                                placed, counts[0], counts[1], counts[2], counts[4], lock_rises));
+      notes.push_back($sformatf("%0d lone turned pilots, %0d payload symbols checked, %0d turned between pilot and step, %0d elsewhere, %0d slip flags on %0d of their words, %0d lock rises",
+                                placed, counts[0], counts[1], counts[2], counts[4], counts[5], lock_rises));
       if (counts[3] != 0) fail($sformatf("%0d payload symbols around the turned pilots were not received", counts[3]));
       if (counts[1] + counts[2] != 0)
         fail($sformatf("%0d of %0d payload symbols turned around %0d lone turned pilots next to a phase step",
                        counts[1] + counts[2], counts[0], placed));
       if (counts[4] != 0)
-        fail($sformatf("%0d slip flags on the words around %0d lone turned pilots", counts[4], placed));
+        fail($sformatf("%0d slip flags on the words of %0d lone turned pilots", counts[4], counts[5]));
+      if (lanes <= spacing && counts[5] == 0) fail("no word of a lone turned pilot was checked for slip flags");
     endtask
 
     virtual task run_extra(output bit known);
