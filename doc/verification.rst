@@ -555,7 +555,7 @@ Test plan
    * - ``bps_mode``, ``bps_gaps``, ``bps_commit``
      - Every value of every BPS field in all formats, gaps inside averaging
        windows, and commits of BPS fields under traffic. ``bps_commit``
-       holds each superframe start back until the jump tables are ready, so
+       holds each superframe start back for 24 clocks after its writes, so
        every one of its commits follows a gap.
    * - ``bps_walk``
      - All 144 combinations of format, phases, span, averaging, window and
@@ -656,13 +656,15 @@ Test plan
        the shadow set reads its defaults, and TABLES_READY is 0 in the first
        cycle after the reset and then read back to back.
    * - ``spec_tables_edge``
-     - Superframe starts with a request pending at exactly e + 3 (no commit)
-       and e + 4 (commit) after a restart of the jump engine at edge e by a
-       new LFSR_TAPS value, by ``rst_n``, and by the register file reset
-       over other and over the default taps, with a held STATUS read across
-       the edge where TABLES_READY rises. After a MODE write and an
-       LFSR_TAPS write without strobes or of the value it holds, a
-       superframe start at e or e + 1 commits.
+     - Superframe starts with a request pending at e + 3 and e + 4 after
+       ``rst_n`` or the register file reset at edge e, over other and over
+       the default taps, at e and e + 3 after a new LFSR_TAPS value, and at e
+       and e + 1 after a MODE write and an LFSR_TAPS write without strobes or
+       of the value it holds. STATUS is held from e + 2 across the edge where
+       TABLES_READY rises after a reset. A copy of the model runs each round
+       first and gives the commit and every read, and the channel frames the
+       word with the set that the model gives it. At least one round must
+       leave the request pending and one must commit.
    * - ``spec_commit_meet``
      - Reads of CTRL, STATUS and MODE at a commit edge. COMMIT written at a
        commit edge (taken by that commit) and at the edge after it
@@ -725,25 +727,35 @@ Test plan
        and shadow writes and a commit request land and are committed after
        the reset.
    * - ``spec_tables_writes``
-     - With a commit pending and the jump tables ready, writes of MODE,
+     - With a commit pending and TABLES_READY at 1, writes of MODE,
        BPS, the seeds, LOOP, LOOP_INIT, LOCK, SLIP and CTRL, a write of
        LFSR_TAPS with the value it holds, writes to read-only offsets and to
        offsets that differ from MODE or LFSR_TAPS above bit 6, reads of MODE
        and LFSR_TAPS, and MODE and LFSR_TAPS writes with ``psel`` low in
-       the access phase, each followed by a read of STATUS that must show
-       the tables ready. The next superframe start commits.
-       A held LFSR_TAPS write of one new value must then restart the engine
-       at its first edge only, and one whose data alternates at every edge,
-       with STATUS read back to back until the tables are ready again. The
-       bus order assertions are held off for the sequences outside APB4.
+       the access phase, each followed by a read of STATUS whose
+       TABLES_READY must match the model. The next superframe start commits.
+       Held LFSR_TAPS writes of one new value and of data that alternates at
+       every edge follow, with STATUS read back to back after them against
+       the model. The bus order assertions are held off for the sequences
+       outside APB4.
    * - ``spec_commit_early``
      - MODE written at edge E, COMMIT at E + 2 and a superframe start at
        E + 10, which must commit, with STATUS and CTRL read around it. Then
-       LFSR_TAPS writes without strobes and of the value it holds, which
-       keep TABLES_READY, and a new value at edge T, after which STATUS held
-       from T + 2 must show TABLES_READY 0 after edges T to T + 3. A
-       superframe start at T + 3 leaves the request pending and one at
-       T + 4 commits.
+       LFSR_TAPS writes without strobes and of the value it holds, and a new
+       value at edge T with STATUS held from T + 2 and a superframe start at
+       T + 3 or T + 4. A copy of the model gives the commit and the reads.
+   * - ``spec_taps_commit``
+     - Both resets long released and no traffic. MODE, BPS, the seeds, LOOP,
+       LOOP_INIT, LOCK and SLIP are written, and 25 clocks later a new
+       LFSR_TAPS value (the default with bit 21 or bit 22 flipped) completes
+       at edge E, COMMIT at E + 2, and a superframe start is accepted at
+       E + 2 (``spec_taps_commit_e2``) or E + 3 (``spec_taps_commit_e3``).
+       Then, each with a request pending, new taps complete at E - 3, E - 2,
+       E - 1 and E before a superframe start at E. Every one of these words
+       must commit: the model must take it, CTRL.COMMIT and
+       STATUS.COMMIT_PENDING must read 0 after it, and the channel frames it
+       and the words after it with the new set, so pilots on the old taps
+       would show in the scoreboard and in the bit errors.
    * - ``spec_presetn_write``
      - Writes of SEED_X and MODE whose access phase ends at the only edge at
        which ``presetn`` is sampled low. Each completes without
@@ -850,7 +862,9 @@ Test plan
 The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track, trg_comp,
 trg_ingress and trg_interp are bound in every test. The ingress and interp
 checkers assert that the sequence number leaving each delay line is the one
-that entered it the line's depth earlier, in order.
+that entered it the line's depth earlier, in order. The pilot estimate
+checker compares the phase of every pilot with the model's phase extraction
+of the same pilot products and requires phase 0 in slots without a pilot.
 
 Unit testbenches
 ----------------
@@ -979,9 +993,9 @@ channel. For one configuration and seed it writes the stimulus of every clock
 output word of the model with the cycle in which it is due to
 ``expected.txt``. The stimulus holds both resets low for four clocks, writes
 BPS, LOOP, LOOP_INIT, SLIP, LOCK, MODE, LFSR_TAPS, SEED_X and SEED_Y, requests
-a commit, and holds the first superframe start until the jump tables are
-ready. The words follow with random gaps. Idle clocks carry changing data and
-a random ``in_sof``, which the block must ignore. STATUS is read every 16
+a commit, and holds the first superframe start for 24 clocks after the last
+MODE or LFSR_TAPS write. The words follow with random gaps. Idle clocks carry
+changing data and a random ``in_sof``, which the block must ignore. STATUS is read every 16
 clocks alongside the traffic, and after the drain a snapshot is taken and
 STATUS, FREQ, the six counters and both power registers are read. The vectors
 are written at run time and are not committed.
@@ -1480,14 +1494,13 @@ Functional coverage
 
 The monitor of the top-level testbench prints one ``COVER`` line per test,
 also when the test fails. It follows the active register set through the
-bit-true model: a word accepted with a superframe start while STATUS shows
-COMMIT_PENDING and TABLES_READY commits the shadow MODE and BPS registers, and
-a datapath reset restores the defaults. Every framed word is counted under its
-format, estimation mode, spacing, polarization averaging, number of phases,
-averaging mode, window and joint setting, with each reserved encoding as a bin
-of its own. A word in pilot and BPS mode or in blind mode also marks one of the
-144 BPS combinations of format, phases, span, averaging mode, window and
-joint. The line also counts valid gaps (and those between two BPS words of one
+bit-true model: a word at which the model commits copies the shadow MODE and
+BPS registers, and a datapath reset restores the defaults. Every framed word is
+counted under its format, estimation mode, spacing, polarization averaging,
+number of phases, averaging mode, window and joint setting, with each reserved
+encoding as a bin of its own. A word in pilot and BPS mode or in blind mode
+also marks one of the 144 BPS combinations of format, phases, span, averaging
+mode, window and joint. The line also counts valid gaps (and those between two BPS words of one
 superframe), commits (those that change MODE or BPS, and those on a word that
 directly follows another), datapath resets after traffic, register resets
 after the first, slip flags per polarization, and lock losses and
