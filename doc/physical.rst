@@ -268,8 +268,7 @@ trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est with
 ``SYN_CORES=2``, trg_fo_track and trg_slip with ``SYN_CORES=6`` beside the
 gate-level run, and trg_ingress and trg_csr with ``SYN_CORES=4`` in one run
 of ``make synth SYN_UNITS="trg_ingress trg_csr"``, which took 5 min 9 s.
-The trg_pilot_est row was measured on the RTL before its first product
-stage took the pilot codes one clock after the slots.
+trg_pilot_est grew by its 16 pilot phase extractions, which trg_slip reads.
 
 .. list-table::
    :header-rows: 1
@@ -292,12 +291,12 @@ stage took the pilot codes one clock after the slots.
      - 1,119 MB
      - ``make synth SYN_UNITS=trg_ingress``
    * - trg_pilot_est
-     - 198,983
-     - 777
-     - 23,154
-     - 686.6
-     - 0:01:56
-     - 1,049 MB
+     - 286,321
+     - 1,118
+     - 33,191
+     - 651.7
+     - 0:03:55
+     - 1,379 MB
      - ``make synth SYN_UNITS=trg_pilot_est``
    * - trg_fo_track
      - 154,071
@@ -365,7 +364,7 @@ paths are these:
      - ``pilots.sin_theta``, through the commit of the word, the slot
        selection over the word and the sine table
    * - trg_pilot_est
-     - ``wrap_up_q`` (``trg_pilot_est_slope``)
+     - ``wrap_down_q`` (``trg_pilot_est_slope``)
      - ``slope_err``, through the wrap count over all 16 estimates
    * - trg_fo_track
      - ``in_q``
@@ -387,7 +386,8 @@ paths are these:
 
 In trg_fo_track the 16 groups of ``trg_fo_lanes`` share one mapped module,
 and no lane NCO path is among the ten worst. In trg_pilot_est the 16 pilot
-products and the 16 CORDIC instances share one mapped module each.
+products and the 32 CORDIC instances (16 for the pair estimates and 16 for
+the pilot phases) share one mapped module each.
 
 Apart from trg_interp and trg_comp at LANES = 4, the lane count of their
 layout (below), no run of ``make synth`` at a reduced lane count is given.
@@ -1035,17 +1035,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 7,358 MB
      - output register
      - ``make pnr UNIT=trg_fo_track SYN_CORES=8``
-   * - trg_ingress, RTL before the current commit rule
+   * - trg_ingress
      - 16
-     - 36,933
-     - 19.7
-     - 20.2
-     - 40.2
+     - 29,870
+     - 54.5
+     - 18.9
+     - 49.1
      - 0
-     - 1:35:09
-     - 16,279 MB
+     - 1:19:40
+     - 12,666 MB
      - output register
-     - ``make pnr UNIT=trg_ingress SYN_CORES=8``
+     - ``make pnr UNIT=trg_ingress SYN_CORES=6``
    * - trg_slip
      - 16
      - 21,360
@@ -1109,10 +1109,10 @@ trg_fo_track, on eight cores of an otherwise idle machine, routed every one
 of its 16,518 signal nets with no DRC violation and met setup by +1,181.4 ps
 at BC.
 
-trg_ingress routed every one of its 35,624 nets with no DRC violation, and
-met setup by +868.2 ps at BC. Its placement gave 35,805 cells (6,927 um2)
-and clock tree synthesis 36,933 (7,280 um2). The run took 1 h 35 min on eight
-cores of a machine shared with simulations. trg_slip, on eight cores of a machine shared
+trg_ingress routed every one of its 28,805 nets with no DRC violation, and
+met setup by +887.2 ps at BC. Its placement gave 28,878 cells (5,814 um2)
+and clock tree synthesis 29,870 (6,129 um2). The run took 1 h 20 min on six
+cores of a machine shared with simulations and syntheses. trg_slip, on eight cores of a machine shared
 with simulations, routed every one of its 20,277 signal nets with no DRC
 violation and met setup by +976.6 ps at BC. After clock tree synthesis its
 hold repair found no violation.
