@@ -34,8 +34,10 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
 - Blind phase search with 8 or 16 test phases over +/-pi/8 after the pilot
   stage or +/-pi/4 blind, block or sliding-window averaging over 16, 32 or
   64 symbols, joint or per polarization, on an 8-bit copy of the symbol.
-- Pilot-resolved cycle-slip correction in blind mode, with pilot
-  confirmation and slip location at the largest unwrapped step.
+- Pilot-resolved cycle-slip correction in blind mode. Every symbol takes the
+  quarter turn nearest to the mean phase of the pilots of its segment, a
+  pilot far from both neighbours is left out, and pilots more than 3pi/8
+  apart split their segment at its largest step.
 - Per-word lock and slip flags, and a loss-of-lock and reacquisition state
   machine on the pilot and error power of each lock window. Both powers are
   readable as a pilot-based SNR estimate.
@@ -110,7 +112,7 @@ square QAM.
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and 52 (block 64, joint) to 2,835 (sliding 16, joint) in blind mode, LANES = 256, measured before the current slip rule | `make perf PERF_LANES=256` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 4 to 472 turned segments of which 0 to 28 outlived a pilot, LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=slips` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +687, trg_fo_track +797, trg_interp +542, trg_slip +300, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
@@ -155,28 +157,31 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- `slip_outlived_8db` (LANES = 16 and 4) misses the requirement that no
-  slip outlives the next pilot, with 34 of 340 turned segments kept past it
-  at LANES = 16 and 29 of 329 at LANES = 4, because a single pilot symbol
-  at 8 dB is often wrong and the carrier can slip again right after a right
-  pilot (cases and modes in the verification chapter). With superframes of
-  4,096 symbols `slip_outlived_8db_long_sf` keeps 30 of 247 at LANES = 4.
-  The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
-  model has not been rebuilt.
-- The blind `false_slips` runs (`false_slips_qpsk7_blind`,
-  `false_slips_16qam8_blind`, `false_slips_block_qpsk7` and their
-  `false_slips16_` forms) fail, for example with 997 turned segments around
-  1,663 lone turned pilots in `false_slips16_16qam8_blind`, because a lone
-  turned pilot usually has a second wrong pilot within two spacings, which
-  the rule takes for a real slip, or a right next pilot that returns the
-  turn at a step of pi/8 or more.
-- The 16 `slip_lone` runs fail at LANES = 16 and 4 with 950 to 1,455 of
-  8,928 payload symbols turned around 48 lone turned pilots, because the
-  right pilot after each one returns the turn only at the carrier step of
-  0.45 rad 16 symbols later, so the payload up to the step keeps it.
-- The blind-mode figures at LANES = 256 (RSNR cost, quantization loss, AWGN
-  penalties and the slip counts) were measured before the current slip rule,
-  because the LANES = 256 model has not been rebuilt since.
+- At LANES = 16 six blind averaging modes miss the requirement that no slip
+  outlives the next pilot, with up to 28 of 173 turned segments kept past
+  it (block 64 per polarization, 8 dB, 1 MHz, 10^6 symbols,
+  `make perf PERF_LANES=16 PERF_SELECT=slips`, modes in the verification
+  chapter), because noise on the pilot phases, two wrong neighbouring pilots
+  or a carrier step placed at another step can turn two segments in a row
+  (Limits of slip correction). The `slip_count` runs report these counts
+  and do not fail on them.
+- The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
+  model has not been rebuilt since the current slip rule.
+- `false_slips16_16qam8_blind` (LANES = 16) turns 48 payload segments around
+  1,663 lone turned pilots where the test allows 35.8, because the
+  exclusion compares the turned pilot with its neighbours, so the noise of
+  both phases adds and keeps it in use more often at 16QAM 8 dB than the
+  wrong pilots received, on which the allowance rests, predict.
+- `slip_lone_up_slide_pol_o21`, `slip_lone_down_slide_pol_o0` and
+  `slip_lone_down_slide_pol_o21` (LANES = 16 and 4) raise 1 or 2 slip flags
+  around 48 lone turned pilots with no payload symbol turned, because in
+  sliding per-polarization averaging the unwrap of one polarization counts
+  a quarter turn near the carrier step and the next pilot reports the
+  changed offset as a slip.
+- The blind-mode figures at LANES = 256 (RSNR cost, quantization loss and
+  AWGN penalties) were measured before the current slip rule, because the
+  LANES = 256 model has not been rebuilt since, so the slip counts are given
+  at LANES = 16.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
   path rounds the small slope error of a full word down and the integrator
