@@ -38,8 +38,10 @@ Units
        that brings the raw word to trg_interp.
    * - trg_pilot_est
      - Pilot products against the NCO-rotated references, pair and
-       polarization sums, CORDIC to 12 bits of every pair sum and every pilot
-       product, pilot magnitude, unwrap and slope error.
+       polarization sums, CORDIC to 12 bits of every pair sum and of every
+       single pilot (its own product, or the sum over both polarizations
+       with polarization averaging on), pilot magnitude, unwrap and slope
+       error.
    * - trg_fo_track
      - NCO phases for every lane, computed ahead for the next word, and the
        second-order frequency loop.
@@ -50,8 +52,9 @@ Units
      - Test rotations, per-format distances, block and sliding sums, argmin
        and the quadrant of each fine-rotated pilot.
    * - trg_slip
-     - Usable pilots from their phases, the reference of every segment, the
-       per-lane quadrant, and the quarter-turn unwrap for the slip events.
+     - Pilot phases from the estimate interface, usable pilots, the
+       reference of every segment and its largest step, the per-lane
+       quadrant, and the quarter-turn unwrap for the slip events and counts.
    * - trg_comp
      - Final derotation, rounding to 8 bits, output register and flags, and
        pilot and error power.
@@ -164,14 +167,18 @@ The following rules add to or refine the block outline above.
        and no chain forms.
    * - Slip quadrant
      - Every symbol takes the quarter turn that brings its fine angle nearest
-       to the phase of the usable pilots at the ends of its segment, so no
-       slip is searched for or placed. A pilot far from both neighbours is
-       left out, and a single wrong pilot turns no payload symbol.
+       to the reference of its segment, the mean of the phases of the usable
+       pilots at its ends. A pilot more than pi/4 from both neighbours is
+       left out, so a single wrong pilot turns no payload symbol. Pilots more
+       than 3pi/8 apart are taken as a carrier step and split their segment
+       at its largest fine-angle step. No slip is searched for. A slip is
+       counted where the offset between quadrant and unwrap changes at a
+       pilot.
    * - Pilot phases
-     - trg_pilot_est extracts the phase of every pilot product alone next to
-       the pair phases, and trg_slip delays it from the estimate stage to the
-       word it belongs to, so the word interfaces between the units carry no
-       phase.
+     - trg_pilot_est extracts the phase of every pilot next to the pair
+       phases, and trg_slip takes it from the estimate interface and delays
+       it to the word it belongs to, so the word interfaces between the
+       units carry no phase.
    * - Lock flag
      - The flag of word n is the state after word n - K_FLAG, because the
        window sums of a word end several clocks after its output stage.

@@ -60,19 +60,23 @@ Architecture review
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.
      - critical
-     - A new quadrant needs the next pilot's confirmation and the pilot
-       floor. Slip correction runs in blind mode only, where a quadrant
-       ambiguity exists.
+     - The quadrant of every symbol follows the reference of its segment,
+       and a pilot more than pi/4 from both neighbours is left out. A pilot
+       below the floor gives no phase. Slip correction runs in blind mode
+       only, where a quadrant ambiguity exists.
      - ``false_slips_*`` and their twins ``false_slips16_*``: lone pilots
        turned by a quarter turn at QPSK 7 dB and 16QAM 8 dB. No slip flag
-       may appear in pilot and BPS mode, nor with two pilots in one block
-       (``+STRICT``). In blind mode the flagged words may not exceed what
-       chance pairs of wrong pilots explain.
-     - Pass in pilot and BPS mode and with ``+STRICT``. The six blind runs
-       fail at LANES = 16 and the three of the main list at LANES = 4
-       (known issue), because a lone turned pilot usually has a second wrong
-       pilot within two spacings or a right next pilot that returns the turn
-       at a step of pi/8 or more.
+       may appear in pilot and BPS mode, nor a turned segment with two
+       pilots in one block (``+STRICT``). In blind mode the turned segments
+       may not exceed what chance pairs of wrong pilots explain. The
+       ``slip_lone_*`` runs: a lone turned pilot before a carrier step of
+       0.45 rad at 26 dB, checked per payload symbol.
+     - Pass at LANES = 16 and 4 except ``false_slips16_16qam8_blind`` (48
+       turned segments against 35.8 allowed) and the three sliding
+       per-polarization ``slip_lone`` runs ``slip_lone_up_slide_pol_o21``,
+       ``slip_lone_down_slide_pol_o0`` and ``slip_lone_down_slide_pol_o21``
+       (1 or 2 slip flags around 48 lone pilots, no payload symbol turned),
+       all known issues.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -205,23 +209,26 @@ Later architecture changes
      - Result
    * - 1
      - Blind mode with the constellation turned by a quarter turn from the
-       start: no segment has a step, so every confirmed pilot is rejected
-       and the payload stays turned.
+       start, so that no segment has a step at which a slip could be
+       placed.
      - major
-     - The step only locates a slip. With no step the new offset applies
-       from the first symbol of the segment.
+     - The quadrant follows the pilot phases and needs no step, so a
+       constellation turned from the start is taken back in every segment,
+       and the first pilot counts the slip.
      - ``slip16_start_quarter``, ``slip16_start_half_s128`` and
        ``slip16_start_three_block``: one, two and three quarter turns from
        the first symbol, no noise, one slip flag per polarization at the
        first pilot and no turned segment after it. The ``slip_start_*``
        labels are their LANES = 256 forms.
-     - Pass at LANES = 16, and the LANES = 256 forms pass.
+     - Pass at LANES = 16. The LANES = 256 forms passed on the model of the
+       previous RTL and have not run on the current slip rule.
    * - 2
-     - A slip shortly before a valid gap: the confirming pilot lies after
-       the gap, so the slip outlived its next pilot.
+     - A slip shortly before a valid gap, whose next pilot lies after the
+       gap and is cut off from the symbols before it.
      - major
-     - When the confirming pilot is cut off by a gap, a restart or the
-       floor, the pilot decides alone.
+     - When the pilot at one end of a segment is cut off by a gap, a
+       restart or the floor, the pilot at the other end gives the
+       reference alone.
      - ``slip_gap_s128``, ``slip_gap_quarter`` and their twins
        ``slip16_gap_s128`` and ``slip16_gap_quarter``: a step before the
        gap, one slip flag on the word of its pilot, none after the gap, and
@@ -252,13 +259,19 @@ Later architecture changes
        (``a_tables_ready``), and the TABLES_READY checker in every test.
      - Pass at LANES = 16 and 4. The proof passes.
    * - 5
-     - A wrong pilot followed by one that fails the floor is confirmed, so
-       its turn runs to the largest step of the segment after them.
+     - A wrong pilot next to one that fails the floor is not left out,
+       because the exclusion needs both neighbours, so it sets the reference
+       of the segment after it up to the pilot below the floor.
      - major
-     - None. A pilot below the floor gives no decision, and this limit is
-       stated in the Limits of slip correction.
-     - ``slip_outlived_8db`` counts every such turn with the others.
-     - Listed known failure at LANES = 16 and 4.
+     - None. A pilot below the floor gives no phase, stated under Usable
+       pilots of slip correction.
+     - ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf`` count every
+       such turn with the others, and the ``slip_count`` runs of
+       ``make perf`` in every averaging mode.
+     - ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf`` pass at
+       LANES = 16 and 4. Over 10^6 symbols at LANES = 16, six blind
+       averaging modes keep 1 to 28 segments turned past a pilot (known
+       issue).
    * - 6
      - A word accepted at t and rst_n at t + 1 had two outcomes for FREQ.
      - minor
@@ -266,25 +279,31 @@ Later architecture changes
      - ``spec_freq_edge``.
      - Pass at LANES = 16 and 4.
    * - 7
-     - The first pilot of a restart segment that disagrees with K = 0 is
-       located at the largest step, so the symbols before it leave turned
-       and a slip is counted.
+     - The first pilot of a restart segment that disagrees with the offset
+       0 of the restart counts a slip, although nothing slipped.
      - minor
-     - None. The transient is at most S - 1 symbols after a restart.
+     - None. Its segment takes the reference of that pilot alone, so no
+       symbol leaves turned.
      - ``slip16_start_quarter`` and the other ``slip16_start_*`` runs.
      - Pass at LANES = 16.
    * - 8
-     - Rules 1 and 3 of slip location place a slip elsewhere than the
-       largest step between pilots.
+     - A carrier step of about 3pi/8 between two pilots leaves the symbols
+       on one side of it near pi/4 from the mean of the pilots, and a split
+       at the largest step can miss the carrier step.
      - minor
-     - A confirmed slip is still placed at the largest step. An unconfirmed
-       pilot changes the offset from itself on, and a segment taken back by
-       rule 1 is taken back whole, so a right pilot ends a turn.
+     - Pilots within 3pi/8 of each other take the mean, which keeps both
+       sides of a step up to that size right, and pilots farther apart split
+       the segment at its largest step.
      - ``slip_turn_end`` and ``slip_right_payload``.
      - Pass at LANES = 16 and 4.
    * - 9
-     - A wrong pilot taken back by rule 1 counts two slips.
+     - A wrong pilot that is kept, because noise brings a neighbour within
+       pi/4 of it, can change the offset, and the next right pilot changes
+       it back, which counts two slips.
      - minor
-     - None, stated under Events of slip correction.
-     - ``false_slips_*`` (slip flags in the notes).
-     - The blind runs are listed known failures for turned payload.
+     - None, stated under Events of slip correction. A wrong pilot that is
+       left out counts none.
+     - ``false_slips_*`` (slip flags in the notes), and the ``slip_lone_*``
+       runs, where no word around a lone pilot may carry a slip flag.
+     - Pass at LANES = 16 and 4 except the known issues of row 3 of the
+       architecture review.

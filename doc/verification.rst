@@ -240,11 +240,10 @@ are checked as well.
    * - Step
      - Result
    * - 98 runs on the LANES = 4 model
-     - 23 are listed in ``dv/known_failures.txt`` at this size:
-       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
-       ``false_slips_qpsk7_blind``, ``false_slips_16qam8_blind``,
-       ``false_slips_block_qpsk7``, the 16 ``slip_lone`` runs,
-       ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf``.
+     - 5 are listed in ``dv/known_failures.txt`` at this size:
+       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty), and
+       ``slip_lone_up_slide_pol_o21``, ``slip_lone_down_slide_pol_o0`` and
+       ``slip_lone_down_slide_pol_o21`` (slip flags around lone pilots).
    * - Build of the LANES = 4 model and the runs, 8 cores shared with
        ``make gate``
      - 90 s
@@ -254,41 +253,75 @@ Turned segments past the next pilot
 
 ``slip_outlived`` compares the output with the sent symbols one pilot
 segment at a time, at 8 dB SNR and 1 MHz linewidth in blind mode with 16
-test phases, S = 32 and no gaps. A segment is turned when a quarter turn of
-the sent constellation matches its payload with fewer bit errors than the
-unturned one, and it outlives a pilot when the segment before it carries the
-same turn. The counts cover both polarizations and leave out the first 32
-words, which leaves 7,468 segments in a run of 7,500 words at LANES = 16.
-The scoreboard compared every output word with the bit-true model in each
-run, so the counts are those of the specified algorithm.
+test phases, S = 32, polarization averaging on and no gaps. A segment is
+turned when a quarter turn of the sent constellation matches its payload with
+fewer bit errors than the unturned one, and it outlives a pilot when the
+segment before it carries the same turn. The counts cover both polarizations
+and leave out the first 32 words, which leaves 7,468 segments in a run of
+7,500 words at LANES = 16. The scoreboard compared every output word with the
+bit-true model in each run, so the counts are those of the specified
+algorithm.
 
 .. list-table:: ``make sim TEST=slip_outlived SEED=250 SIM_LANES=16 SIM_ARGS='+WORDS=7500 <mode>'``
    :header-rows: 1
 
    * - Averaging (plusargs)
+     - Slip flags (X, Y)
      - Turned segments
      - Outlived a pilot
    * - sliding 16, joint (none, ``slip_outlived_8db``)
-     - 340
-     - 34
+     - 638, 638
+     - 0
+     - 0
    * - sliding 16, per polarization (``+JOINT=0``)
-     - 605
-     - 60
+     - 938, 945
+     - 4
+     - 0
    * - block 16, joint (``+SLIDING=0``)
-     - 107
-     - 8
+     - 250, 250
+     - 4
+     - 0
    * - block 16, per polarization (``+SLIDING=0 +JOINT=0``)
-     - 275
+     - 460, 483
      - 25
+     - 0
 
-At LANES = 4 ``slip_outlived_8db`` counts 29 of 329. Of the 34 cases of
-the first row, 17 have a wrong pilot after the turn (16 through noise, one
-with its fine angle within pi/16 of a quadrant boundary). In 13 the pilot is
-right but the carrier slips again in the next segment, and that slip is kept
-up to the following pilot (9) or is placed at a larger step that is not the
-slip (4). In 3 a right pilot is followed by a wrong one, and in 1 the next
-pilot's location turns the segment again. No pilot involved failed the
-floor.
+At LANES = 4 ``slip_outlived_8db`` turns no segment, and
+``slip_outlived_8db_long_sf`` turns 3 segments over 30,000 words with
+superframes of 1,024 words, none past a pilot. The slip flags mark the
+pilots at which the offset changes, so they count the quarter-turn steps of
+the search that the pilots correct.
+
+Over 10^6 symbols at LANES = 16 the ``slip_count`` runs of ``make perf``
+(``make perf PERF_LANES=16 PERF_SELECT=slips``) keep turned segments past a
+pilot in six blind modes:
+
+.. list-table:: Blind modes with segments past a pilot, ``make perf PERF_LANES=16 PERF_SELECT=slips``
+   :header-rows: 1
+
+   * - Averaging
+     - Turned segments
+     - Outlived a pilot
+   * - block 32, joint
+     - 162
+     - 1
+   * - block 32, per polarization
+     - 472
+     - 5
+   * - block 64, joint
+     - 27
+     - 2
+   * - block 64, per polarization
+     - 173
+     - 28
+   * - sliding 16, per polarization
+     - 19
+     - 1
+   * - sliding 64, per polarization
+     - 26
+     - 1
+
+The other six blind modes and every pilot and BPS mode keep none.
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~
@@ -349,12 +382,13 @@ were drawn once with ``shuf`` across the units, half of them in control
 logic, each fault taken from the fixed operator list of
 ``scripts/mutants.py``. Rows M31 to M44 were chosen by hand in trg_slip and
 trg_bps as the slips an RTL engineer makes there (window edges, ties, pilot
-exclusion, joint and per-polarization sums, carries across words, slip
-location, the confirmation rule and the floor). M47 sits on the prefix AND
-of the trg_interp look-ahead visibility and was placed by hand in place of
-M09, whose line is gone. Its fault is the one that the operator list gives
-for its line. A row leaves the table only when its line is gone, which is
-why M05, M07, M09, M10, M33, M42, M45 and M46 are missing. Each row gives the
+exclusion, joint and per-polarization sums, carries across words, the
+reference of a segment, the split at its largest step and the floor). M47
+sits on the prefix AND of the trg_interp look-ahead visibility and was
+placed by hand in place of M09, whose line is gone. Its fault is the one
+that the operator list gives for its line. A row leaves the table only when
+its line is gone, which is why M05, M07, M09, M10, M33, M42, M45 and M46 are
+missing. Each row gives the
 old and new text of one line and the test that must catch it, written
 ``test:seed`` with an optional lane count (16 unless given) and plusargs
 (``+WORDS=512`` unless given). A mutant is a test bug applied to a copy of
@@ -592,14 +626,14 @@ Test plan
        turned start sets the only slip flags of the run.
    * - ``false_slips``
      - Lone pilots turned by a quarter turn in the channel at QPSK 7 dB and
-       16QAM 8 dB. Outside blind mode no slip flag may appear. In blind mode
-       a lone turned pilot is left out unless noise brings a neighbour within
-       pi/4 of it, which turns that neighbour as well, so a payload segment
-       may be turned only where noise turned a neighbour of the pilot, and
-       the count of turned segments may exceed the
-       expected count of such pairs by at most three standard deviations
-       and one. ``false_slips_block_two_pilots`` (16 dB, two pilots in one
-       block, ``+STRICT``) may turn none.
+       16QAM 8 dB, 7 to 11 words apart. Outside blind mode no slip flag may
+       appear. In blind mode a turned pilot more than pi/4 from both
+       neighbours is left out, so a payload segment can be turned only where
+       noise brings a neighbour within pi/4 of the turned pilot. The count
+       of turned segments may exceed the count expected from such pairs,
+       estimated from the wrong pilots received, by at most three standard
+       deviations and one. ``false_slips_block_two_pilots`` (16 dB, two
+       pilots in one block, ``+STRICT``) may turn none.
    * - ``loop_step``, ``loop_ramp``
      - Frequency steps through 0, +/-100 and +/-200 MHz at every spacing in
        each estimation mode, phase noise off at 20 dB. FREQ averaged over the
@@ -856,7 +890,8 @@ Test plan
        RSNR cost within 0.3 dB.
    * - ``slip_count``
      - Slips and corrected symbols per averaging mode, against the model,
-       with the rotation-matching detector at the output.
+       with the rotation-matching detector at the output. The turned
+       segments and those past a pilot are reported, not checked.
 
 The assertion checkers of trg_csr, trg_pilot_est, trg_fo_track, trg_comp,
 trg_ingress and trg_interp are bound in every test. The ingress and interp
@@ -900,9 +935,8 @@ Two directed tests aim at these structures and run at every lane count:
   The run fails unless a slip was accepted, and at LANES = 64 unless one was
   accepted at slot 1.
 
-Consecutive pilots can both accept a slip, as a wrong pilot and the next
-pilot that takes it back do, so from LANES = 64 on a word can count two slips
-per polarization.
+Consecutive pilots can both change the offset, so from LANES = 64 on a word
+can count two slips per polarization.
 
 .. list-table:: Unit runs and words per run
    :header-rows: 1
@@ -1466,17 +1500,13 @@ Slip analysis
 -------------
 
 With ``TRG_SLIP_TRACE`` set in the environment the bit-true model prints a
-``SLIP`` line for every pilot decision of each polarization. It gives the
-pilot symbol, its fine index, the count u, the reported quadrant, the pilot
-code, the candidate, the magnitude and whether it passed the floor, the
-candidate of the next pilot (-1 when that pilot is not visible or fails the
-floor), the offset in force before the pilot, whether the pilot was
-confirmed and accepted, the size of the largest step of its segment, the
-location rule that applied (0 when no slip was accepted) and the location.
-Symbols are counted there from the first valid word after the datapath
-reset. Whether a pilot was right, in the sense of the limits of slip
-correction in the algorithm chapter, is not printed and has to be found from
-the carrier phase inside the channel.
+``SLIP`` line for every pilot symbol of each polarization in blind mode. It
+gives the pilot, the polarization, the word from which the pilot is seen,
+the pilot phase, the fine index, whether the pilots at the left and right
+ends of its segment are usable, the reference and the quadrant. Symbols are
+counted from the first valid word after the datapath reset. Whether a pilot
+was right is not printed and has to be found from the carrier phase inside
+the channel.
 
 Coverage
 --------
