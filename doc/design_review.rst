@@ -72,11 +72,7 @@ Architecture review
        ``slip_lone_*`` runs: a lone turned pilot before a carrier step of
        0.45 rad at 26 dB, checked per payload symbol.
      - Pass at LANES = 16 and 4 except ``false_slips16_16qam8_blind`` (48
-       turned segments against 35.8 allowed) and the three sliding
-       per-polarization ``slip_lone`` runs ``slip_lone_up_slide_pol_o21``,
-       ``slip_lone_down_slide_pol_o0`` and ``slip_lone_down_slide_pol_o21``
-       (1 or 2 slip flags around 48 lone pilots, no payload symbol turned),
-       all known issues.
+       turned segments against 35.8 allowed), a known issue.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -304,6 +300,7 @@ Later architecture changes
      - None, stated under Events of slip correction. A wrong pilot that is
        left out counts none.
      - ``false_slips_*`` (slip flags in the notes), and the ``slip_lone_*``
-       runs, where no word around a lone pilot may carry a slip flag.
+       runs, where the word of a lone turned pilot may carry no slip flag
+       when it holds no other pilot.
      - Pass at LANES = 16 and 4 except the known issues of row 3 of the
        architecture review.

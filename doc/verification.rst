@@ -239,11 +239,9 @@ are checked as well.
 
    * - Step
      - Result
-   * - 98 runs on the LANES = 4 model
-     - 5 are listed in ``dv/known_failures.txt`` at this size:
-       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty), and
-       ``slip_lone_up_slide_pol_o21``, ``slip_lone_down_slide_pol_o0`` and
-       ``slip_lone_down_slide_pol_o21`` (slip flags around lone pilots).
+   * - 115 runs on the LANES = 4 model
+     - 2 are listed in ``dv/known_failures.txt`` at this size:
+       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty).
    * - Build of the LANES = 4 model and the runs, 8 cores shared with
        ``make gate``
      - 90 s

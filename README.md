@@ -172,12 +172,6 @@ run of the `make test` lists named below is in that list.
   exclusion compares the turned pilot with its neighbours, so the noise of
   both phases adds and keeps it in use more often at 16QAM 8 dB than the
   wrong pilots received, on which the allowance rests, predict.
-- `slip_lone_up_slide_pol_o21`, `slip_lone_down_slide_pol_o0` and
-  `slip_lone_down_slide_pol_o21` (LANES = 16 and 4) raise 1 or 2 slip flags
-  around 48 lone turned pilots with no payload symbol turned, because in
-  sliding per-polarization averaging the unwrap of one polarization counts
-  a quarter turn near the carrier step and the next pilot reports the
-  changed offset as a slip.
 - The blind-mode figures at LANES = 256 (RSNR cost, quantization loss and
   AWGN penalties) were measured before the current slip rule, because the
   LANES = 256 model has not been rebuilt since, so the slip counts are given
