@@ -1013,17 +1013,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 5,148 MB
      - output register
      - ``make pnr UNIT=trg_csr SYN_CORES=8``
-   * - trg_pilot_est, RTL before the current commit rule
+   * - trg_pilot_est
      - 16
-     - 21,078
-     - 188.9
-     - 26.9
-     - 55.4
+     - 32,159
+     - 168.5
+     - 25.3
+     - 50.9
      - 0
-     - 0:17:46
-     - 7,738 MB
+     - 0:42:34
+     - 10,459 MB
      - output register
-     - ``make pnr UNIT=trg_pilot_est SYN_CORES=8``
+     - ``make pnr UNIT=trg_pilot_est SYN_CORES=6``
    * - trg_fo_track
      - 16
      - 17,550
@@ -1102,9 +1102,9 @@ the pilot codes left trg_ingress with the slots and trg_pilot_est held them
 for its first product stage. Their layouts have not been repeated on the
 RTL of this revision.
 
-trg_pilot_est, on eight cores of an otherwise idle machine, routed every one
-of its 20,069 signal nets with no DRC violation and met setup by +1,003.6 ps
-at BC.
+trg_pilot_est, on six cores of a machine shared with simulations and
+syntheses, routed every one of its 30,878 nets with no DRC violation and met
+setup by +1,014.6 ps at BC.
 trg_fo_track, on eight cores of an otherwise idle machine, routed every one
 of its 16,518 signal nets with no DRC violation and met setup by +1,181.4 ps
 at BC.
