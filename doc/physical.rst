@@ -1002,7 +1002,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - Peak memory
      - Port delays
      - Measured by
-   * - trg_csr, RTL before the current commit rule
+   * - trg_csr, RTL before the taps handed over one edge ahead
      - ``-``
      - 9,418
      - 259.3
@@ -1046,7 +1046,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 12,666 MB
      - output register
      - ``make pnr UNIT=trg_ingress SYN_CORES=6``
-   * - trg_slip
+   * - trg_slip, RTL before the current slip rule
      - 16
      - 21,360
      - 91.1
@@ -1093,14 +1093,13 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit ran
-with the constraint file of this revision. trg_fo_track and trg_slip ran on
-the RTL of this revision, and trg_comp on an earlier revision, and no module
-file, wrapper or interface that trg_comp reads has changed since. trg_csr,
-trg_ingress and trg_pilot_est ran on the RTL before the current commit rule,
-in which a commit waited for the jump tables after a change of LFSR_TAPS,
-the pilot codes left trg_ingress with the slots and trg_pilot_est held them
-for its first product stage. Their layouts have not been repeated on the
-RTL of this revision.
+with the constraint file of this revision. trg_ingress, trg_pilot_est and
+trg_fo_track ran on the RTL of this revision, and trg_comp on an earlier
+revision, and no module file, wrapper or interface that trg_comp reads has
+changed since. trg_csr ran on the RTL before it handed the jump engine the
+taps one edge ahead. trg_slip ran on the RTL before the current slip rule,
+which takes the pilot phases from trg_pilot_est and registers more stages,
+and its layout has not been repeated.
 
 trg_pilot_est, on six cores of a machine shared with simulations and
 syntheses, routed every one of its 30,878 nets with no DRC violation and met
@@ -1112,8 +1111,10 @@ at BC.
 trg_ingress routed every one of its 28,805 nets with no DRC violation, and
 met setup by +887.2 ps at BC. Its placement gave 28,878 cells (5,814 um2)
 and clock tree synthesis 29,870 (6,129 um2). The run took 1 h 20 min on six
-cores of a machine shared with simulations and syntheses. trg_slip, on eight cores of a machine shared
-with simulations, routed every one of its 20,277 signal nets with no DRC
+cores of a machine shared with simulations and syntheses.
+
+trg_slip, on the RTL before the current slip rule and on eight cores of a
+machine shared with simulations, routed every one of its 20,277 signal nets with no DRC
 violation and met setup by +976.6 ps at BC. After clock tree synthesis its
 hold repair found no violation.
 

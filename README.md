@@ -119,11 +119,11 @@ square QAM.
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 180,493, trg_pilot_est 286,321, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip 313,255, trg_comp 2,348,314, trg_csr 9,061 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,528 (miss): group 775, window 583 and argmin 146 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
-| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +259.3 ps (WC), hold +22.9 ps (BC) and +49.4 ps (WC), 9,418 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current commit rule | `make pnr UNIT=trg_csr SYN_CORES=8` |
+| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +259.3 ps (WC), hold +22.9 ps (BC) and +49.4 ps (WC), 9,418 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the taps handed over one edge ahead | `make pnr UNIT=trg_csr SYN_CORES=8` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +168.5 ps (WC), hold +25.3 ps (BC) and +50.9 ps (WC), 32,159 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=6` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +544.1 ps (WC), hold +19.5 ps (BC) and +47.1 ps (WC), 17,550 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +54.5 ps (WC), hold +18.9 ps (BC) and +49.1 ps (WC), 29,870 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 1 h 20 min at 12.7 GB peak on 6 cores | `make pnr UNIT=trg_ingress SYN_CORES=6` |
-| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_slip SYN_CORES=8` |
+| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip rule | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (472 of 482), 95.1 % of branches (560 of 589) | `make coverage` |
