@@ -167,11 +167,11 @@ run of the `make test` lists named below is in that list.
   and do not fail on them.
 - The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
   model has not been rebuilt since the current slip rule.
-- `false_slips16_16qam8_blind` (LANES = 16) turns 48 payload segments around
-  1,663 lone turned pilots where the test allows 35.8, because the
-  exclusion compares the turned pilot with its neighbours, so the noise of
-  both phases adds and keeps it in use more often at 16QAM 8 dB than the
-  wrong pilots received, on which the allowance rests, predict.
+- `false_slips16_16qam8_blind` (LANES = 16) turns 48 payload segments where
+  the test allows 35.8, because a turned pilot often leaves the segment
+  beside it without a usable pilot, which then falls back to the unwrap
+  with offset 0, or stays in use itself (half and a fifth of the cases in
+  eight seeds of the model).
 - The layout of trg_slip and `make gate` have not been repeated on the
   current slip rule, and the layout of trg_csr not on its taps handed over
   one edge ahead, because the layouts of the other changed units took the
