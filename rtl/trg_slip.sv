@@ -549,7 +549,6 @@ module trg_slip
   logic  [       1:0][       1:0]                 first_offset;
   logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_here;
   logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_past;
-  logic                                           valid_count;
 
   always_ff @(posedge clk) begin
     here          <= here_in;
@@ -578,15 +577,6 @@ module trg_slip
       end
     end
   end
-
-  trg_valid_delay #(
-      .DEPTH(LOOK + 2)
-  ) u_valid_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (word.valid),
-      .dout (valid_count)
-  );
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_quad_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
@@ -619,55 +609,146 @@ module trg_slip
     end
   end
 
+  // bins, and the count-stage inputs one clock later to meet them
+  localparam int NTERM = 2 * NGROUP;
+  localparam int NPART = (NTERM >= 8) ? NTERM / 8 : 1;
+  localparam int PART_TERMS = NTERM / NPART;
+
+  part_t [1:0][NGROUP-1:0] here_bin;
+  part_t [1:0][NGROUP-1:0] past_bin;
+  logic  [1:0][ NSLOT-1:0] slip_bin;
+  logic  [1:0][       1:0] first_offset_bin;
+  logic                    restart_bin;
+  logic                    cut_bin;
+  logic                    lead_bin;
+
+  always_ff @(posedge clk) begin
+    here_bin         <= here;
+    past_bin         <= past;
+    slip_bin         <= slip_count_in;
+    first_offset_bin <= first_offset;
+    restart_bin      <= restart_count;
+    cut_bin          <= cut_count;
+    lead_bin         <= lead_count;
+  end
+
+  // counted and open symbols of each group part, summed by a tree into partial sums
+  logic [1:0][NPART-1:0][CORR_W-1:0] corr_part_next;
+  logic [1:0][NPART-1:0][3:0][COUNT_W-1:0] open_part_next;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      logic [NTERM-1:0][CORR_W-1:0] corr_node;
+      logic [NTERM-1:0][3:0][COUNT_W-1:0] open_node;
+      for (int group = 0; group < NGROUP; group++) begin
+        corr_node[2*group] = here_bin[pol][group].counted ?
+            CORR_W'(bins_here[pol][group][here_bin[pol][group].offset]) : '0;
+        corr_node[2*group+1] = past_bin[pol][group].counted ?
+            CORR_W'(bins_past[pol][group][past_bin[pol][group].offset]) : '0;
+        for (int value = 0; value < 4; value++) begin
+          open_node[2*group][value] = here_bin[pol][group].open ?
+              COUNT_W'(bins_here[pol][group][value]) : '0;
+          open_node[2*group+1][value] = past_bin[pol][group].open ?
+              COUNT_W'(bins_past[pol][group][value]) : '0;
+        end
+      end
+      for (int span = 1; span < PART_TERMS; span *= 2) begin
+        for (int term = 0; term + span < NTERM; term += 2 * span) begin
+          corr_node[term] = corr_node[term] + corr_node[term+span];
+          for (int value = 0; value < 4; value++) begin
+            open_node[term][value] = open_node[term][value] + open_node[term+span][value];
+          end
+        end
+      end
+      for (int part = 0; part < NPART; part++) begin
+        corr_part_next[pol][part] = corr_node[part*PART_TERMS];
+        open_part_next[pol][part] = open_node[part*PART_TERMS];
+      end
+    end
+  end
+
+  logic [1:0][NPART-1:0][CORR_W-1:0]              corr_part;
+  logic [1:0][NPART-1:0][       3:0][COUNT_W-1:0] open_part;
+  logic [1:0][NSLOT-1:0]                          slip_sum;
+  logic [1:0][      1:0]                          first_offset_sum;
+  logic                                           restart_sum;
+  logic                                           cut_sum;
+  logic                                           lead_sum;
+  logic                                           valid_sum;
+
+  always_ff @(posedge clk) begin
+    corr_part        <= corr_part_next;
+    open_part        <= open_part_next;
+    slip_sum         <= slip_bin;
+    first_offset_sum <= first_offset_bin;
+    restart_sum      <= restart_bin;
+    cut_sum          <= cut_bin;
+    lead_sum         <= lead_bin;
+  end
+
+  trg_valid_delay #(
+      .DEPTH(LOOK + 4)
+  ) u_valid_sum (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (word.valid),
+      .dout (valid_sum)
+  );
+
   // Symbols of a segment open at the end of a word are kept per offset until its pilot decides,
   // and forgotten at a cut because later pilots are not seen from them.
   logic [1:0][         3:0][COUNT_W-1:0] open_context;
   logic [1:0][         3:0][COUNT_W-1:0] open_seen;
   logic [1:0][         3:0][COUNT_W-1:0] open_word;
   logic [1:0][         3:0][COUNT_W-1:0] open_end;
+  logic [1:0][  CORR_W-1:0]              corr_word;
   logic [1:0][  CORR_W-1:0]              corr_next;
   logic [1:0][NCOUNT_W-1:0]              slip_count_next;
   logic [1:0]                            slip_next;
 
   always_comb begin
     for (int pol = 0; pol < 2; pol++) begin
-      corr_next[pol] = '0;
-      open_word[pol] = '0;
-      for (int group = 0; group < NGROUP; group++) begin
-        if (here[pol][group].counted)
-          corr_next[pol] += CORR_W'(bins_here[pol][group][here[pol][group].offset]);
-        if (past[pol][group].counted)
-          corr_next[pol] += CORR_W'(bins_past[pol][group][past[pol][group].offset]);
-        for (int value = 0; value < 4; value++) begin
-          if (here[pol][group].open)
-            open_word[pol][value] += COUNT_W'(bins_here[pol][group][value]);
-          if (past[pol][group].open)
-            open_word[pol][value] += COUNT_W'(bins_past[pol][group][value]);
+      logic [NPART-1:0][CORR_W-1:0] corr_node;
+      logic [NPART-1:0][3:0][COUNT_W-1:0] open_node;
+      corr_node = corr_part[pol];
+      open_node = open_part[pol];
+      for (int span = 1; span < NPART; span *= 2) begin
+        for (int part = 0; part + span < NPART; part += 2 * span) begin
+          corr_node[part] = corr_node[part] + corr_node[part+span];
+          for (int value = 0; value < 4; value++) begin
+            open_node[part][value] = open_node[part][value] + open_node[part+span][value];
+          end
         end
       end
-      open_seen[pol] = restart_count ? '0 : open_context[pol];
-      if (slip_count_in[pol][0]) corr_next[pol] += CORR_W'(open_seen[pol][first_offset[pol]]);
+      corr_word[pol] = corr_node[0];
+      open_word[pol] = open_node[0];
+      open_seen[pol] = restart_sum ? '0 : open_context[pol];
+      corr_next[pol] = corr_word[pol] +
+          (slip_sum[pol][0] ? CORR_W'(open_seen[pol][first_offset_sum[pol]]) : '0);
       for (int value = 0; value < 4; value++) begin
-        open_end[pol][value] = open_word[pol][value] + (lead_count ? open_seen[pol][value] : '0);
+        open_end[pol][value] = open_word[pol][value] + (lead_sum ? open_seen[pol][value] : '0);
       end
-      if (cut_count) open_end[pol] = '0;
-      slip_next[pol] = |slip_count_in[pol];
+      if (cut_sum) open_end[pol] = '0;
       slip_count_next[pol] = '0;
       for (int slot = 0; slot < NSLOT; slot++) begin
-        slip_count_next[pol] += NCOUNT_W'(slip_count_in[pol][slot]);
+        slip_count_next[pol] += NCOUNT_W'(slip_sum[pol][slot]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) open_context <= '0;
-    else if (valid_count) open_context <= open_end;
+    else if (valid_sum) open_context <= open_end;
   end
 
   // slip flags and counts
   logic [1:0]               slip_flag;
   logic [1:0][NCOUNT_W-1:0] slip_count;
   logic [1:0][  CORR_W-1:0] corr_count;
+
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) slip_next[pol] = |slip_count_in[pol];
+  end
 
   always_ff @(posedge clk) begin
     slip_flag  <= slip_next;
@@ -680,7 +761,7 @@ module trg_slip
   assign stat.corr_count = corr_count;
 
   trg_valid_delay #(
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH + 2)
   ) u_valid (
       .clk  (clk),
       .rst_n(rst_n),
@@ -690,7 +771,7 @@ module trg_slip
 
   trg_delay #(
       .W    (SEQ_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH + 2)
   ) u_seq (
       .clk (clk),
       .din (word.seq),

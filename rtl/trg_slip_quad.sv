@@ -74,19 +74,36 @@ module trg_slip_quad
           turn_sum[lane];
       quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
     end
-    for (int value = 0; value < 4; value++) begin
-      bins_here[value] = '0;
-      bins_past[value] = '0;
-      for (int lane = 0; lane < GROUP; lane++) begin
-        if (offset[lane] == 2'(value)) begin
-          if (past_held[lane]) bins_past[value] += BIN_W'(1);
-          else bins_here[value] += BIN_W'(1);
-        end
-      end
-    end
   end
 
+  // offsets are registered before they are binned, because the late test and the bins do not
+  // fit one clock at LANES = 256
+  logic [GROUP-1:0][1:0] offset_bin;
+  logic [GROUP-1:0]      past_bin;
+
   always_ff @(posedge clk) begin
-    quad <= quad_next;
+    quad       <= quad_next;
+    offset_bin <= offset;
+    past_bin   <= past_held;
+  end
+
+  // bins of the offsets, one clock after the quadrants
+  always_comb begin
+    for (int value = 0; value < 4; value++) begin
+      logic [GROUP-1:0][BIN_W-1:0] node_here;
+      logic [GROUP-1:0][BIN_W-1:0] node_past;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        node_here[lane] = BIN_W'(offset_bin[lane] == 2'(value) && !past_bin[lane]);
+        node_past[lane] = BIN_W'(offset_bin[lane] == 2'(value) && past_bin[lane]);
+      end
+      for (int span = 1; span < GROUP; span *= 2) begin
+        for (int lane = 0; lane + span < GROUP; lane += 2 * span) begin
+          node_here[lane] = node_here[lane] + node_here[lane+span];
+          node_past[lane] = node_past[lane] + node_past[lane+span];
+        end
+      end
+      bins_here[value] = node_here[0];
+      bins_past[value] = node_past[0];
+    end
   end
 endmodule

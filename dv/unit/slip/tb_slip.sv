@@ -5,7 +5,8 @@ module tb_slip;
   parameter int LANES = 16;
 
   localparam int NSLOT = nslot(LANES);
-  localparam int DELAY = st_quad(LANES) - st_fine(LANES);
+  localparam int LAG = 2;
+  localparam int DELAY = st_quad(LANES) - st_fine(LANES) + LAG;
 
   logic clk;
   logic rst_n;
@@ -29,6 +30,10 @@ module tb_slip;
   );
 
   bit in_flight[DELAY];
+
+  // the quadrants and slip flags are held until the slip record of their word leaves
+  logic [LAG-1:0][1:0][LANES-1:0][1:0] quad_hold;
+  logic [LAG-1:0][1:0]                 slip_hold;
 
   trg_unit_driver #(
       .LANES(LANES),
@@ -67,7 +72,7 @@ module tb_slip;
     pphase[2*NSLOT*PH_W-1:0] = driver.word_pphase;
     idx[2*LANES*IDX_W-1:0] = fine.idx;
     pquad[2*NSLOT*2-1:0] = fine.pquad;
-    out_quad[2*LANES*2-1:0] = quad.quad;
+    out_quad[2*LANES*2-1:0] = quad_hold[LAG-1];
     counts = {stat.corr_count, stat.slip_count};
 
     if (in_flight[DELAY-1]) driver.checked++;
@@ -77,11 +82,17 @@ module tb_slip;
                         int'(word.cfg.pol_avg), int'(word.cfg.phases16), int'(word.cfg.sliding),
                         int'(word.cfg.window), int'(word.cfg.joint), int'(word.cfg.floor), '0, pilot,
                         pval, pmag, pphase, idx, pquad, int'(in_flight[DELAY-1]), out_quad, '0,
-                        int'(quad.slip), int'(stat.slip_valid === 1'b1), int'(stat.slip_seq),
+                        int'(slip_hold[LAG-1]), int'(stat.slip_valid === 1'b1), int'(stat.slip_seq),
                         counts) != 0)
       driver.failures++;
 
     // quad has no valid bit, so the bench tracks the words in flight itself
+    for (int k = LAG - 1; k > 0; k--) begin
+      quad_hold[k] = quad_hold[k-1];
+      slip_hold[k] = slip_hold[k-1];
+    end
+    quad_hold[0] = quad.quad;
+    slip_hold[0] = quad.slip;
     for (int k = DELAY - 1; k > 0; k--) in_flight[k] = in_flight[k-1];
     in_flight[0] = valid;
     if (!rst_n) in_flight = '{default: 1'b0};
