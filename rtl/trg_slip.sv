@@ -511,20 +511,12 @@ module trg_slip
             first_here[pol][group] |= first[pol][entry];
             second_here[pol][group] |= second[pol][entry];
             none_here[pol][group] |= none[pol][entry];
-            if (entry < NSLOT && NPILOT_W'(entry) < window[0].npilot) begin
-              here_in[pol][group].offset  = offset[pol][entry%NSLOT];
-              here_in[pol][group].counted = slip[pol][entry%NSLOT];
-            end
             here_in[pol][group].open = NPILOT_W'(entry) == window[0].npilot;
           end
           if (place.rank[group] + NPILOT_W'(1) == NPILOT_W'(entry)) begin
             first_next[pol][group] |= first[pol][entry];
             second_next[pol][group] |= second[pol][entry];
             none_next[pol][group] |= none[pol][entry];
-            if (entry < NSLOT && NPILOT_W'(entry) < window[0].npilot) begin
-              past_in[pol][group].offset  = offset[pol][entry%NSLOT];
-              past_in[pol][group].counted = slip[pol][entry%NSLOT];
-            end
             past_in[pol][group].open = place.has[group] && NPILOT_W'(entry) == window[0].npilot;
           end
         end
@@ -537,18 +529,23 @@ module trg_slip
   end
 
   // stage 2 + LOOK: quadrants and corrected symbols
-  part_t [       1:0][NGROUP-1:0]                 here;
-  part_t [       1:0][NGROUP-1:0]                 past;
-  logic                                           blind_count;
-  logic                                           restart_count;
-  logic                                           cut_count;
-  logic                                           lead_count;
-  logic  [NGROUP-1:0]                             opening;
-  logic  [       1:0]                             rise;
-  logic  [       1:0][ NSLOT-1:0]                 slip_count_in;
-  logic  [       1:0][       1:0]                 first_offset;
-  logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_here;
-  logic  [       1:0][NGROUP-1:0][3:0][BIN_W-1:0] bins_past;
+  part_t [         1:0][  NGROUP-1:0]                 here;
+  part_t [         1:0][  NGROUP-1:0]                 past;
+  logic                                               blind_count;
+  logic                                               restart_count;
+  logic                                               cut_count;
+  logic                                               lead_count;
+  logic  [  NGROUP-1:0]                               opening;
+  logic  [         1:0]                               rise;
+  logic  [         1:0][   NSLOT-1:0]                 slip_count_in;
+  logic  [         1:0][         1:0]                 first_offset;
+  logic  [         1:0][   NSLOT-1:0][1:0]            offset_count;
+  logic  [  NGROUP-1:0][NPILOT_W-1:0]                 rank_count;
+  logic  [NPILOT_W-1:0]                               npilot_count;
+  part_t [         1:0][  NGROUP-1:0]                 here_part;
+  part_t [         1:0][  NGROUP-1:0]                 past_part;
+  logic  [         1:0][  NGROUP-1:0][3:0][BIN_W-1:0] bins_here;
+  logic  [         1:0][  NGROUP-1:0][3:0][BIN_W-1:0] bins_past;
 
   always_ff @(posedge clk) begin
     here          <= here_in;
@@ -559,7 +556,33 @@ module trg_slip
     lead_count    <= window[0].npilot == '0;
     opening       <= opening_in;
     slip_count_in <= slip;
+    offset_count  <= offset;
+    rank_count    <= place.rank;
+    npilot_count  <= window[0].npilot;
     for (int pol = 0; pol < 2; pol++) first_offset[pol] <= offset[pol][0];
+  end
+
+  // The offset and slip of the pilot of each group part are picked after the register, because
+  // the decisions and the pick do not fit one clock at LANES = 256.
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int group = 0; group < NGROUP; group++) begin
+        here_part[pol][group] = '{offset: 2'd0, counted: 1'b0, open: here[pol][group].open};
+        past_part[pol][group] = '{offset: 2'd0, counted: 1'b0, open: past[pol][group].open};
+        for (int entry = 0; entry < NSLOT; entry++) begin
+          if (NPILOT_W'(entry) < npilot_count) begin
+            if (rank_count[group] == NPILOT_W'(entry)) begin
+              here_part[pol][group].offset  = offset_count[pol][entry];
+              here_part[pol][group].counted = slip_count_in[pol][entry];
+            end
+            if (rank_count[group] + NPILOT_W'(1) == NPILOT_W'(entry)) begin
+              past_part[pol][group].offset  = offset_count[pol][entry];
+              past_part[pol][group].counted = slip_count_in[pol][entry];
+            end
+          end
+        end
+      end
+    end
   end
 
   // the segment open at the end of the word has its largest step in a later word when a later
@@ -623,8 +646,8 @@ module trg_slip
   logic                    lead_bin;
 
   always_ff @(posedge clk) begin
-    here_bin         <= here;
-    past_bin         <= past;
+    here_bin         <= here_part;
+    past_bin         <= past_part;
     slip_bin         <= slip_count_in;
     first_offset_bin <= first_offset;
     restart_bin      <= restart_count;

@@ -28,33 +28,50 @@ module trg_slip_quad
     output logic [      3:0][BIN_W-1:0] bins_here,
     output logic [      3:0][BIN_W-1:0] bins_past
 );
-  logic [GROUP-1:0]      past;
-  logic [GROUP-1:0][1:0] early_next;
-  logic [GROUP-1:0][1:0] late_next;
-  logic [GROUP-1:0]      none_next_lane;
-  logic [GROUP-1:0][1:0] near_early;
-  logic [GROUP-1:0][1:0] near_late;
-  logic [GROUP-1:0]      none;
-  logic [GROUP-1:0]      past_held;
-  logic [GROUP-1:0]      late;
-  logic [GROUP-1:0][1:0] offset;
-  logic [GROUP-1:0][1:0] quad_next;
+  logic [GROUP-1:0]            past;
+  logic [REF_W-1:0]            first_here_held;
+  logic [REF_W-1:0]            second_here_held;
+  logic [REF_W-1:0]            first_next_held;
+  logic [REF_W-1:0]            second_next_held;
+  logic                        none_here_held;
+  logic                        none_next_held;
+  logic [GROUP-1:0][IDX_W-1:0] idx_held;
+  logic [GROUP-1:0][      1:0] near_early;
+  logic [GROUP-1:0][      1:0] near_late;
+  logic [GROUP-1:0]            none;
+  logic [GROUP-1:0]            past_held;
+  logic [GROUP-1:0]            late;
+  logic [GROUP-1:0][      1:0] offset;
+  logic [GROUP-1:0][      1:0] quad_next;
 
   // lanes past the group's pilot belong to the next pilot
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
-      early_next[lane] = nearest(past[lane] ? first_next : first_here, idx[lane]);
-      late_next[lane] = nearest(past[lane] ? second_next : second_here, idx[lane]);
-      none_next_lane[lane] = past[lane] ? none_next : none_here;
     end
   end
 
+  // The references are registered and their nearest quadrants taken one clock later, because
+  // the decisions and the nearest quadrants do not fit one clock at LANES = 256.
   always_ff @(posedge clk) begin
-    near_early <= early_next;
-    near_late  <= late_next;
-    none       <= none_next_lane;
-    past_held  <= past;
+    first_here_held  <= first_here;
+    second_here_held <= second_here;
+    first_next_held  <= first_next;
+    second_next_held <= second_next;
+    none_here_held   <= none_here;
+    none_next_held   <= none_next;
+    idx_held         <= idx;
+    past_held        <= past;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      near_early[lane] =
+          nearest(past_held[lane] ? first_next_held : first_here_held, idx_held[lane]);
+      near_late[lane] =
+          nearest(past_held[lane] ? second_next_held : second_here_held, idx_held[lane]);
+      none[lane] = past_held[lane] ? none_next_held : none_here_held;
+    end
   end
 
   // A lane is at or after the largest step of its segment when it is so within the word, and
