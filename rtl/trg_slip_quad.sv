@@ -28,33 +28,50 @@ module trg_slip_quad
     output logic [      3:0][BIN_W-1:0] bins_here,
     output logic [      3:0][BIN_W-1:0] bins_past
 );
-  logic [GROUP-1:0]      past;
-  logic [GROUP-1:0][1:0] early_next;
-  logic [GROUP-1:0][1:0] late_next;
-  logic [GROUP-1:0]      none_next_lane;
-  logic [GROUP-1:0][1:0] near_early;
-  logic [GROUP-1:0][1:0] near_late;
-  logic [GROUP-1:0]      none;
-  logic [GROUP-1:0]      past_held;
-  logic [GROUP-1:0]      late;
-  logic [GROUP-1:0][1:0] offset;
-  logic [GROUP-1:0][1:0] quad_next;
+  logic [GROUP-1:0]            past;
+  logic [REF_W-1:0]            first_here_held;
+  logic [REF_W-1:0]            second_here_held;
+  logic [REF_W-1:0]            first_next_held;
+  logic [REF_W-1:0]            second_next_held;
+  logic                        none_here_held;
+  logic                        none_next_held;
+  logic [GROUP-1:0][IDX_W-1:0] idx_held;
+  logic [GROUP-1:0][      1:0] near_early;
+  logic [GROUP-1:0][      1:0] near_late;
+  logic [GROUP-1:0]            none;
+  logic [GROUP-1:0]            past_held;
+  logic [GROUP-1:0]            late;
+  logic [GROUP-1:0][      1:0] offset;
+  logic [GROUP-1:0][      1:0] quad_next;
 
   // lanes past the group's pilot belong to the next pilot
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
-      early_next[lane] = nearest(past[lane] ? first_next : first_here, idx[lane]);
-      late_next[lane] = nearest(past[lane] ? second_next : second_here, idx[lane]);
-      none_next_lane[lane] = past[lane] ? none_next : none_here;
     end
   end
 
+  // The references are registered and their nearest quadrants taken one clock later, because
+  // the decisions and the nearest quadrants do not fit one clock at LANES = 256.
   always_ff @(posedge clk) begin
-    near_early <= early_next;
-    near_late  <= late_next;
-    none       <= none_next_lane;
-    past_held  <= past;
+    first_here_held  <= first_here;
+    second_here_held <= second_here;
+    first_next_held  <= first_next;
+    second_next_held <= second_next;
+    none_here_held   <= none_here;
+    none_next_held   <= none_next;
+    idx_held         <= idx;
+    past_held        <= past;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      near_early[lane] =
+          nearest(past_held[lane] ? first_next_held : first_here_held, idx_held[lane]);
+      near_late[lane] =
+          nearest(past_held[lane] ? second_next_held : second_here_held, idx_held[lane]);
+      none[lane] = past_held[lane] ? none_next_held : none_here_held;
+    end
   end
 
   // A lane is at or after the largest step of its segment when it is so within the word, and
@@ -74,19 +91,36 @@ module trg_slip_quad
           turn_sum[lane];
       quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
     end
-    for (int value = 0; value < 4; value++) begin
-      bins_here[value] = '0;
-      bins_past[value] = '0;
-      for (int lane = 0; lane < GROUP; lane++) begin
-        if (offset[lane] == 2'(value)) begin
-          if (past_held[lane]) bins_past[value] += BIN_W'(1);
-          else bins_here[value] += BIN_W'(1);
-        end
-      end
-    end
   end
 
+  // offsets are registered before they are binned, because the late test and the bins do not
+  // fit one clock at LANES = 256
+  logic [GROUP-1:0][1:0] offset_bin;
+  logic [GROUP-1:0]      past_bin;
+
   always_ff @(posedge clk) begin
-    quad <= quad_next;
+    quad       <= quad_next;
+    offset_bin <= offset;
+    past_bin   <= past_held;
+  end
+
+  // bins of the offsets, one clock after the quadrants
+  always_comb begin
+    for (int value = 0; value < 4; value++) begin
+      logic [GROUP-1:0][BIN_W-1:0] node_here;
+      logic [GROUP-1:0][BIN_W-1:0] node_past;
+      for (int lane = 0; lane < GROUP; lane++) begin
+        node_here[lane] = BIN_W'(offset_bin[lane] == 2'(value) && !past_bin[lane]);
+        node_past[lane] = BIN_W'(offset_bin[lane] == 2'(value) && past_bin[lane]);
+      end
+      for (int span = 1; span < GROUP; span *= 2) begin
+        for (int lane = 0; lane + span < GROUP; lane += 2 * span) begin
+          node_here[lane] = node_here[lane] + node_here[lane+span];
+          node_past[lane] = node_past[lane] + node_past[lane+span];
+        end
+      end
+      bins_here[value] = node_here[0];
+      bins_past[value] = node_past[0];
+    end
   end
 endmodule
