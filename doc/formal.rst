@@ -57,7 +57,7 @@ The harness feeds the data line with the count of accepted words since the
 datapath reset, so each word carries its own number, and feeds the valid
 line with a free ``in_valid``. The depths are those of the ingress payload
 line (9) and of the word delay lines of interpolation (69), blind phase
-search (22), slip records (67) and the output flags (66) at LANES = 4.
+search (22), slip records (69) and the output flags (66) at LANES = 4.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +102,7 @@ earlier accepted words as its expected sequence number.
    * - ``a_bound_valid``
      - At each unit boundary the valid is the input valid delayed by the
        stage of the boundary: raw word (11), coarse word (80), fine word
-       (102), output flags (168) and slip records (169).
+       (102), output flags (168) and slip records (171).
    * - ``a_bound_seq``
      - Every valid word at a boundary carries the sequence number of the
        word accepted that many clocks earlier.

@@ -17,7 +17,7 @@ smtbmc yices
 raw: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=9
 bps: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=22
 flag: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=66
-slip: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=67
+slip: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=69
 interp: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=69
 prep -top trg_delay_formal
 

@@ -23,7 +23,7 @@ module trg_stream_formal
       ST_EST,
       st_coarse(LANES),
       st_fine(LANES),
-      st_quad(LANES),
+      st_quad(LANES) + 2,
       LATENCY - 2
   };
 
@@ -53,6 +53,21 @@ module trg_stream_formal
   always_ff @(posedge clk) begin
     expect_seq <= {expect_seq[LATENCY-2:0], in_count};
   end
+
+  // slip records leave one clock after the output stage
+  logic                          valid_after;
+  logic [      SEQ_W-1:0]        seq_after;
+  logic [        LATENCY:0]      expect_valid_ext;
+  logic [LATENCY:0][SEQ_W-1:0]   expect_seq_ext;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_after <= 1'b0;
+    else valid_after <= expect_valid[LATENCY-1];
+    seq_after <= expect_seq[LATENCY-1];
+  end
+
+  assign expect_valid_ext = {valid_after, expect_valid};
+  assign expect_seq_ext   = {seq_after, expect_seq};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +99,7 @@ module trg_stream_formal
   localparam int INTERP_DEPTH = st_coarse(LANES) - ST_EST;
   localparam int BPS_DEPTH = st_fine(LANES) - st_coarse(LANES);
   localparam int FLAG_DEPTH = LATENCY - 2 - st_fine(LANES);
-  localparam int SLIP_DEPTH = st_quad(LANES) - st_fine(LANES);
+  localparam int SLIP_DEPTH = st_quad(LANES) + 2 - st_fine(LANES);
   localparam int LAST = LATENCY - 2;
 
   // field positions in the delay line words
@@ -164,8 +179,8 @@ module trg_stream_formal
   end
 
   // slip records branch off after the blind phase search
-  logic [st_quad(LANES):st_fine(LANES)+1]            slip_valid;
-  logic [st_quad(LANES):st_fine(LANES)+1][SEQ_W-1:0] slip_seq;
+  logic [st_quad(LANES)+2:st_fine(LANES)+1]            slip_valid;
+  logic [st_quad(LANES)+2:st_fine(LANES)+1][SEQ_W-1:0] slip_seq;
 
   for (genvar i = 0; i < SLIP_DEPTH; i++) begin : g_slip
     localparam int S = st_fine(LANES) + 1 + i;
@@ -184,8 +199,8 @@ module trg_stream_formal
   for (genvar b = 0; b < NBOUND; b++) begin : g_bound
     always_comb begin
       if (started) begin
-        a_bound_valid : assert (bound_valid[b] == expect_valid[BOUND_STAGE[b]-1]);
-        a_bound_seq : assert (!bound_valid[b] || bound_seq[b] == expect_seq[BOUND_STAGE[b]-1]);
+        a_bound_valid : assert (bound_valid[b] == expect_valid_ext[BOUND_STAGE[b]-1]);
+        a_bound_seq : assert (!bound_valid[b] || bound_seq[b] == expect_seq_ext[BOUND_STAGE[b]-1]);
       end
     end
   end
@@ -224,11 +239,11 @@ module trg_stream_formal
     end
   end
 
-  for (genvar s = st_fine(LANES) + 1; s <= st_quad(LANES); s++) begin : g_slip_stage
+  for (genvar s = st_fine(LANES) + 1; s <= st_quad(LANES) + 2; s++) begin : g_slip_stage
     always_comb begin
       if (started) begin
-        a_slip_valid : assert (slip_valid[s] == expect_valid[s-1]);
-        a_slip_seq : assert (!slip_valid[s] || slip_seq[s] == expect_seq[s-1]);
+        a_slip_valid : assert (slip_valid[s] == expect_valid_ext[s-1]);
+        a_slip_seq : assert (!slip_valid[s] || slip_seq[s] == expect_seq_ext[s-1]);
       end
     end
   end
