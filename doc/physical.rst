@@ -1002,17 +1002,17 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - Peak memory
      - Port delays
      - Measured by
-   * - trg_csr, RTL before the taps handed over one edge ahead
+   * - trg_csr
      - ``-``
-     - 9,418
-     - 259.3
-     - 22.9
-     - 49.4
+     - 9,308
+     - 372.0
+     - 28.1
+     - 54.4
      - 0
-     - 0:41:22
-     - 5,148 MB
+     - 0:30:58
+     - 4,778 MB
      - output register
-     - ``make pnr UNIT=trg_csr SYN_CORES=8``
+     - ``make pnr UNIT=trg_csr SYN_CORES=6``
    * - trg_pilot_est
      - 16
      - 32,159
@@ -1093,11 +1093,11 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 
 The port delays column names the reference of each run. Every unit ran
-with the constraint file of this revision. trg_ingress, trg_pilot_est and
-trg_fo_track ran on the RTL of this revision, and trg_comp on an earlier
-revision, and no module file, wrapper or interface that trg_comp reads has
-changed since. trg_csr ran on the RTL before it handed the jump engine the
-taps one edge ahead. trg_slip ran on the RTL before the current slip rule,
+with the constraint file of this revision. trg_csr, trg_ingress,
+trg_pilot_est and trg_fo_track ran on the RTL of this revision, and trg_comp
+on an earlier revision, and no module file, wrapper or interface that
+trg_comp reads has changed since. trg_slip ran on the RTL before the current
+slip rule,
 which takes the pilot phases from trg_pilot_est and registers more stages,
 and its layout has not been repeated.
 

@@ -119,7 +119,7 @@ square QAM.
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 180,493, trg_pilot_est 286,321, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip 313,255, trg_comp 2,348,314, trg_csr 9,061 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,528 (miss): group 775, window 583 and argmin 146 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
-| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +259.3 ps (WC), hold +22.9 ps (BC) and +49.4 ps (WC), 9,418 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the taps handed over one edge ahead | `make pnr UNIT=trg_csr SYN_CORES=8` |
+| Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +372.0 ps (WC), hold +28.1 ps (BC) and +54.4 ps (WC), 9,308 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_csr SYN_CORES=6` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +168.5 ps (WC), hold +25.3 ps (BC) and +50.9 ps (WC), 32,159 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=6` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +544.1 ps (WC), hold +19.5 ps (BC) and +47.1 ps (WC), 17,550 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +54.5 ps (WC), hold +18.9 ps (BC) and +49.1 ps (WC), 29,870 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 1 h 20 min at 12.7 GB peak on 6 cores | `make pnr UNIT=trg_ingress SYN_CORES=6` |
@@ -173,9 +173,8 @@ run of the `make test` lists named below is in that list.
   with offset 0, or stays in use itself (half and a fifth of the cases in
   eight seeds of the model).
 - The layout of trg_slip and `make gate` have not been repeated on the
-  current slip rule, and the layout of trg_csr not on its taps handed over
-  one edge ahead, because the layouts of the other changed units took the
-  machine first.
+  current slip rule, because the layouts of the other changed units took
+  the machine first.
 - The interface chapter's outcome for an LFSR_TAPS write that breaks the
   APB4 protocol is not modelled or tested, because the model and the
   testbench keep to the protocol.
