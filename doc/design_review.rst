@@ -52,10 +52,10 @@ Architecture review
        against a ceiling of 400, summed over the group modules and the glue.
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,173 cells per lane).
-       ``make pnr`` has passed for trg_fo_track, trg_slip and trg_comp,
-       and for trg_csr, trg_pilot_est and trg_ingress on the RTL before the
-       current commit rule. It has not run for trg_interp and trg_bps
-       (known issue).
+       ``make pnr`` has passed for trg_csr, trg_ingress, trg_pilot_est,
+       trg_fo_track and trg_comp, and for trg_slip on the RTL before the
+       current slip rule. It has not run for trg_interp and trg_bps (known
+       issue).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.
