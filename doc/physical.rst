@@ -264,11 +264,12 @@ Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
 step together, and peak memory the larger of the two. The trg_interp and
-trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est with
-``SYN_CORES=2``, trg_fo_track and trg_slip with ``SYN_CORES=6`` beside the
-gate-level run, and trg_ingress and trg_csr with ``SYN_CORES=4`` in one run
-of ``make synth SYN_UNITS="trg_ingress trg_csr"``, which took 5 min 9 s.
-trg_pilot_est grew by its 16 pilot phase extractions, which trg_slip reads.
+trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est and
+trg_slip with ``SYN_CORES=2`` beside layouts and simulations, trg_fo_track
+with ``SYN_CORES=6`` beside the gate-level run, and trg_ingress and trg_csr
+with ``SYN_CORES=4`` in one run of ``make synth SYN_UNITS="trg_ingress
+trg_csr"``, which took 5 min 9 s. trg_pilot_est grew by its 16 pilot phase
+extractions, which trg_slip reads.
 
 .. list-table::
    :header-rows: 1
@@ -323,12 +324,12 @@ trg_pilot_est grew by its 16 pilot phase extractions, which trg_slip reads.
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - 313,255
-     - 1,224
-     - 36,707
-     - 300.1
-     - 0:02:48
-     - 1,563 MB
+     - 408,249
+     - 1,595
+     - 48,903
+     - 224.8
+     - 0:07:38
+     - 1,935 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - 2,348,314
@@ -378,8 +379,8 @@ paths are these:
        product ci (RC - RS)
    * - trg_slip
      - ``head``, a pilot flag of the word
-     - ``view_pipe``, the lead of the word, through the pilot lane selection
-       of a group front and the maximum over the 16 groups
+     - ``first_next_held`` of a group, through the pilot decision and its
+       pick by group
    * - trg_csr
      - ``close_shift`` (``trg_csr_lock``)
      - ``live`` (``trg_csr``), the counters
