@@ -1597,8 +1597,8 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` in ``.ci/run`` gave these
-figures at LANES = 16 over the 159 runs of the regression, the ten listed
-as known failures included.
+figures at LANES = 16 over the 178 runs of the regression, the four listed
+as known failures left out.
 
 .. list-table:: Code coverage of ``rtl/``
    :header-rows: 1
@@ -1607,37 +1607,37 @@ as known failures included.
      - Lines
      - Branches
    * - trg_ingress
-     - 42 of 42 (100.0 %)
-     - 66 of 67 (98.5 %)
+     - 45 of 45 (100.0 %)
+     - 43 of 43 (100.0 %)
    * - trg_pilot_est
-     - 56 of 60 (93.3 %)
-     - 37 of 40 (92.5 %)
+     - 59 of 63 (93.7 %)
+     - 40 of 43 (93.0 %)
    * - trg_fo_track
      - 24 of 24 (100.0 %)
      - 42 of 44 (95.5 %)
    * - trg_interp
-     - 63 of 63 (100.0 %)
-     - 45 of 47 (95.7 %)
+     - 61 of 61 (100.0 %)
+     - 43 of 45 (95.6 %)
    * - trg_bps
      - 98 of 98 (100.0 %)
      - 94 of 102 (92.2 %)
    * - trg_slip
-     - 112 of 117 (95.7 %)
-     - 138 of 147 (93.9 %)
+     - 131 of 137 (95.6 %)
+     - 118 of 124 (95.2 %)
    * - trg_comp
-     - 39 of 40 (97.5 %)
-     - 24 of 26 (92.3 %)
+     - 41 of 42 (97.6 %)
+     - 26 of 28 (92.9 %)
    * - trg_csr
-     - 33 of 33 (100.0 %)
-     - 106 of 108 (98.1 %)
+     - 35 of 35 (100.0 %)
+     - 111 of 113 (98.2 %)
    * - shared (trg_sincos, trg_valid_delay)
      - 5 of 5 (100.0 %)
      - 8 of 8 (100.0 %)
    * - Total
-     - 472 of 482 (97.9 %)
-     - 560 of 589 (95.1 %)
+     - 499 of 510 (97.8 %)
+     - 525 of 550 (95.5 %)
 
-The 39 points not reached fall into these groups:
+The 36 points not reached fall into these groups:
 
 - Logic for more than one pilot slot per word, more than one 16-lane group
   or delay lines longer than one stage, which LANES = 16 does not build into

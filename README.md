@@ -106,7 +106,7 @@ square QAM.
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256, and 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs) and LANES = 64 (88 runs) on the RTL before the current slip, commit and reset changes, and at LANES = 16 (159 runs) and LANES = 4 (98 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs) and LANES = 64 (88 runs) on the RTL before the current slip, commit and reset changes, and at LANES = 16 (178 runs) and LANES = 4 (117 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
@@ -126,7 +126,7 @@ square QAM.
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip rule | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
-| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (472 of 482), 95.1 % of branches (560 of 589) | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (499 of 510), 95.5 % of branches (525 of 550) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 39 rows: 37 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 15 s on 8 cores shared with `make gate` (5.9 GB peak), of which `make test` and `make test-unit` 479 s, `make test DV_LANES=4` 90 s, `make mutants` 516 s and `make lint` 717 s beside them. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit and slip rules (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
