@@ -7,6 +7,9 @@ module trg_delay #(
     output logic [W-1:0] dout
 );
   if (DEPTH == 0) begin : g_wire
+    logic unused_clk;
+
+    assign unused_clk = clk;
     assign dout = din;
   end else begin : g_regs
     logic [DEPTH-1:0][W-1:0] stage;
