@@ -626,6 +626,7 @@ module trg_slip
           .after      (after_hold[pol][group*GROUP+:GROUP]),
           .turn_sum   (turn_hold[pol][group*GROUP+:GROUP]),
           .quad       (quad.quad[pol][group*GROUP+:GROUP]),
+          .idx_out    (quad.idx[pol][group*GROUP+:GROUP]),
           .bins_here  (bins_here[pol][group]),
           .bins_past  (bins_past[pol][group])
       );

@@ -25,6 +25,7 @@ module trg_slip_quad
     input  logic [GROUP-1:0]            after,
     input  logic [GROUP-1:0][      1:0] turn_sum,
     output logic [GROUP-1:0][      1:0] quad,
+    output logic [GROUP-1:0][IDX_W-1:0] idx_out,
     output logic [      3:0][BIN_W-1:0] bins_here,
     output logic [      3:0][BIN_W-1:0] bins_past
 );
@@ -100,6 +101,7 @@ module trg_slip_quad
 
   always_ff @(posedge clk) begin
     quad       <= quad_next;
+    idx_out    <= idx_held;
     offset_bin <= offset;
     past_bin   <= past_held;
   end
