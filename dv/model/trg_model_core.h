@@ -99,6 +99,9 @@ struct trg_sym {
     int u[2];
     int step[2];
     int quad[2];
+    int turned[2];
+    int turn_idx[2];
+    int turn_quad[2];
     double oi[2], oq[2];
 };
 

@@ -2,15 +2,14 @@
 
 #include "trg_model_core.h"
 
-static void derotate(const struct trg_core *core, struct trg_sym *sym, int p)
+static void derotate(const struct trg_core *core, struct trg_sym *sym, int p, int a, int quad)
 {
-    int a = sym->fine[p];
     double rc = trg_q_rc(core, a), rs = trg_q_rs(core, a);
     double yi = sym->ci[p] * rc + sym->cq[p] * rs;
     double yq = sym->cq[p] * rc - sym->ci[p] * rs;
     double ri, rq;
 
-    switch (sym->quad[p] & 3) {
+    switch (quad & 3) {
     case 0:
         ri = yi;
         rq = yq;
@@ -103,7 +102,7 @@ int trg_lock_word(struct trg_core *core, int64_t index)
         pilots++;
         for (int p = 0; p < 2; p++) {
             sym->quad[p] = quads[i][p];
-            derotate(core, sym, p);
+            derotate(core, sym, p, sym->fine[p], sym->quad[p]);
             double pi = (sym->code[p] & 1) ? -TRG_PILOT_LEVEL : TRG_PILOT_LEVEL;
             double pq = (sym->code[p] & 2) ? -TRG_PILOT_LEVEL : TRG_PILOT_LEVEL;
             pilot_power += sym->oi[p] * sym->oi[p] + sym->oq[p] * sym->oq[p];
@@ -139,8 +138,9 @@ int trg_output_word(struct trg_core *core, int64_t index)
         if (sym->pilot)
             out->pilot[i >> 5] |= 1u << (i & 31);
         for (int p = 0; p < 2; p++) {
-            derotate(core, sym, p);
-            out->fine_used |= 1u << (sym->fine[p] & 31);
+            int a = sym->turned[p] ? sym->turn_idx[p] : sym->fine[p];
+            derotate(core, sym, p, a, sym->turned[p] ? sym->turn_quad[p] : sym->quad[p]);
+            out->fine_used |= 1u << (a & 31);
             int bit = (p * lanes + i) * 16;
             uint32_t field = ((uint32_t)(int)sym->oi[p] & 0xFF) | (((uint32_t)(int)sym->oq[p] & 0xFF) << 8);
             if (data)

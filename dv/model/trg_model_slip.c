@@ -61,7 +61,7 @@ static int available(const struct trg_core *core, int64_t w, int64_t g, int p)
 {
     const struct trg_word *from = trg_word_at(core, w);
 
-    if (g < from->seg_first * core->lanes)
+    if (g < from->seg_first * core->lanes || word_of(core, g) > w + core->la_slip)
         return 0;
     int seen = trg_sees(core, w, word_of(core, g));
     if (seen <= 0)
@@ -74,21 +74,30 @@ static int available(const struct trg_core *core, int64_t w, int64_t g, int p)
     return sym->mag[p] >= trg_word_at(core, word_of(core, g))->cfg.floor;
 }
 
-/* a pilot that lies more than pi/4 from both its neighbours is left out */
+/* a pilot that lies more than pi/4 from both its judges is left out: pilots
+ * j - 1 and j + 1, or j + 1 and j + 2 when j - 1 is not available */
 static int usable(const struct trg_core *core, int64_t w, int64_t g, int spacing, int p)
 {
     int self = available(core, w, g, p);
     if (self <= 0)
         return self;
-    int before = available(core, w, g - spacing, p);
-    int after = available(core, w, g + spacing, p);
+    int64_t first = g - spacing;
+    int64_t second = g + spacing;
+    int before = available(core, w, first, p);
+    int after = available(core, w, second, p);
     if (before < 0 || after < 0)
         return -1;
+    if (!before) {
+        first = g + 2 * spacing;
+        before = available(core, w, first, p);
+        if (before < 0)
+            return -1;
+    }
     if (!before || !after)
         return 1;
     double phase = trg_sym_at(core, g)->phase[p];
-    double left = fabs(wrap(core, phase - trg_sym_at(core, g - spacing)->phase[p]));
-    double right = fabs(wrap(core, phase - trg_sym_at(core, g + spacing)->phase[p]));
+    double left = fabs(wrap(core, phase - trg_sym_at(core, first)->phase[p]));
+    double right = fabs(wrap(core, phase - trg_sym_at(core, second)->phase[p]));
     return !(left > HALF_QUARTER && right > HALF_QUARTER);
 }
 
@@ -111,9 +120,10 @@ static int64_t largest_step(const struct trg_core *core, int64_t first, int64_t 
 }
 
 /* quadrant of symbol g of word w: the quarter turn that brings its fine angle
- * nearest to the pilot phase of its segment. Returns -1 while a pilot it
- * needs is not known. */
-static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p)
+ * nearest to the pilot reference of its segment, with the reference in pi/64
+ * steps in *reference, or -1 where the segment has none. Returns -1 while a
+ * pilot it needs is not known. */
+static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p, int *reference)
 {
     const struct trg_word *word = trg_word_at(core, w);
     const struct trg_cfg *cfg = &word->cfg;
@@ -123,45 +133,55 @@ static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p)
     int64_t left = right - spacing;
     const struct trg_sym *sym = trg_sym_at(core, g);
 
+    *reference = -1;
     int use_left = usable(core, w, left, spacing, p);
     int use_right = usable(core, w, right, spacing, p);
     if (use_left < 0 || use_right < 0)
         return -1;
-    if (!use_left && !use_right)
-        return sym->u[p] & 3;
 
-    double reference;
+    double phase;
     if (use_left && use_right) {
         double a = trg_sym_at(core, left)->phase[p];
         double b = trg_sym_at(core, right)->phase[p];
         double step = wrap(core, b - a);
         if (fabs(step) <= SPLIT) {
             double half = core->exact ? step / 2 : (double)trg_sra((int64_t)step, 1);
-            reference = a + half;
+            phase = a + half;
         } else {
             int64_t at = largest_step(core, left + 1, right, p);
             if (at < 0)
                 return -1;
-            reference = g >= at ? b : a;
+            phase = g >= at ? b : a;
         }
+    } else if (use_left || use_right) {
+        phase = trg_sym_at(core, use_left ? left : right)->phase[p];
     } else {
-        reference = trg_sym_at(core, use_left ? left : right)->phase[p];
+        /* the outer pilots stand in for a segment without a usable pilot */
+        int outer_left = available(core, w, left - spacing, p);
+        int outer_right = available(core, w, right + spacing, p);
+        if (outer_left < 0 || outer_right < 0)
+            return -1;
+        if (!outer_left && !outer_right)
+            return sym->u[p] & 3;
+        phase = trg_sym_at(core, outer_left ? left - spacing : right + spacing)->phase[p];
     }
-    double x = reference - 32.0 * (sym->fine[p] - 16) + HALF_QUARTER;
-    x -= 4096.0 * floor(x / 4096.0);
-    int q = (int)floor(x / 1024.0) & 3;
+    phase -= 4096.0 * floor(phase / 4096.0);
+    int r = (int)floor(phase / 32.0) & 127;
+    int q = ((r - (sym->fine[p] - 16) + 16) & 127) >> 5;
+    *reference = r;
     if (tracing() && !core->exact && sym->pilot)
         printf("SLIP pilot %lld pol %d from word %lld phase %.0f fine %d left %d right %d "
-               "reference %.0f quadrant %d\n",
+               "reference %d quadrant %d\n",
                (long long)g, p, (long long)w, sym->phase[p], sym->fine[p], use_left, use_right,
-               reference, q);
+               r, q);
     return q;
 }
 
 /* quadrant of a pilot symbol from its own word, for the lock stage */
 int trg_slip_pilot(const struct trg_core *core, int64_t g, int p)
 {
-    return quadrant(core, word_of(core, g), g, p);
+    int reference;
+    return quadrant(core, word_of(core, g), g, p, &reference);
 }
 
 /* every symbol of a blind-mode word takes its quadrant, and every pilot
@@ -173,18 +193,20 @@ int trg_slip_word(struct trg_core *core, int64_t index)
     const struct trg_cfg *cfg = &word->cfg;
     int lanes = core->lanes;
     int quads[TRG_MAX_LANES][2];
+    int refs[TRG_MAX_LANES][2];
 
     if (!(word->framed && cfg->est_mode == 2)) {
         for (int i = 0; i < lanes; i++) {
             struct trg_sym *sym = trg_sym_at(core, index * lanes + i);
             sym->quad[0] = sym->quad[1] = 0;
+            sym->turned[0] = sym->turned[1] = 0;
         }
         return 1;
     }
 
     for (int i = 0; i < lanes; i++)
         for (int p = 0; p < 2; p++) {
-            quads[i][p] = quadrant(core, index, index * lanes + i, p);
+            quads[i][p] = quadrant(core, index, index * lanes + i, p, &refs[i][p]);
             if (quads[i][p] < 0)
                 return 0;
         }
@@ -197,6 +219,19 @@ int trg_slip_word(struct trg_core *core, int64_t index)
         struct trg_sym *sym = trg_sym_at(core, g);
         for (int p = 0; p < 2; p++) {
             sym->quad[p] = quads[i][p];
+            sym->turned[p] = 0;
+
+            /* a payload symbol whose search angle lies more than pi/8 from the
+             * reference is derotated by the reference */
+            int r = refs[i][p];
+            if (!sym->pilot && r >= 0) {
+                int residual = ((r - (sym->fine[p] - 16) + 16) & 31) - 16;
+                if (residual > 8 || residual < -8) {
+                    sym->turned[p] = 1;
+                    sym->turn_idx[p] = (r + 16) & 31;
+                    sym->turn_quad[p] = ((r + 16) & 127) >> 5;
+                }
+            }
             int offset = (sym->quad[p] - sym->u[p]) & 3;
             if (!sym->pilot || offset == core->offset_k[p])
                 continue;
