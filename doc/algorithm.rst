@@ -628,63 +628,78 @@ polarization averaging on, both polarizations use the phase of
 z_X(j) + z_Y(j).
 
 Usable pilots. Seen from the word of symbol n, a pilot is available when it
-lies in the restart segment of n, is visible from that word and passes the
-floor, which it does when its magnitude M is at least PILOT_FLOOR. An
-available pilot j is left out when pilots j - 1 and j + 1 are both available
-and its phase lies more than pi/4 from both of theirs::
+lies in the restart segment of n, is visible from that word, lies in one of
+the LOOK = 1 + floor(254 / LANES) words after it or earlier, and passes the
+floor, which it does when its magnitude M is at least PILOT_FLOOR. The judges
+of pilot j are pilots j - 1 and j + 1, or pilots j + 1 and j + 2 when pilot
+j - 1 is not available. An available pilot j is left out when both of its
+judges are available and its phase lies more than pi/4 from both::
 
-    |WRAP(A_j - A_(j-1))| > 512  and  |WRAP(A_j - A_(j+1))| > 512
+    |WRAP(A_j - A_judge1)| > 512  and  |WRAP(A_j - A_judge2)| > 512
 
 Every other available pilot is usable. A single wrong pilot is left out this
-way, while a carrier step moves the pilots after it together and leaves them
-in.
+way, the first pilot of a restart segment included, while a carrier step
+moves the pilots after it together and leaves them in.
 
-Quadrant. Symbol n of the segment of pilot j takes a reference R from the
+Reference. Symbol n of the segment of pilot j takes a reference R from the
 pilots that end the segment. With D = WRAP(A_j - A_(j-1))::
 
     both usable, |D| <= 768:  R = (A_(j-1) + (D >>> 1)) mod 4096
     both usable, |D| > 768:   R = A_(j-1) before the largest step of the
                               segment, R = A_j from it on
     one usable:               R = phase of that pilot
-
-The quadrant is the quarter turn that brings the fine angle of the symbol
-nearest to the reference::
-
-    q(n) = ((R - 32 * (a(n) - 16) + 512) mod 4096) >> 10
+    neither usable:           R = A_(j-2) when pilot j - 2 is available,
+                              else A_(j+1) when pilot j + 1 is available
 
 A pilot is judged at the fine index of the symbol before it, as in the search.
-When neither pilot is usable the quadrant is that of the unwrap alone,
+When the segment has no reference the quadrant is that of the unwrap alone,
 q(n) = u(n) mod 4.
+
+Quadrant. With r = R >> 5, the reference in pi/64 steps, the quadrant is the
+quarter turn that brings the fine angle of the symbol nearest to the
+reference, and e is what remains between them, in pi/64 steps::
+
+    x    = (r - (a(n) - 16) + 16) mod 128
+    q(n) = x >> 5
+    e(n) = (x mod 32) - 16
+
+Angle. A payload symbol of a segment with a reference whose residual lies
+beyond pi/8 (|e(n)| > 8) is derotated by the reference instead of the search,
+with index a'(n) = (r + 16) mod 32 and quadrant q'(n) = ((r + 16) mod 128) >>
+5. Every other symbol is derotated with a(n) and q(n). At low SNR block and
+per-polarization averaging can leave the search near pi/4 from the carrier
+over several segments, where no quarter turn of it is right.
 
 The mean of the two pilots keeps a carrier step of up to 3pi/8 inside the
 segment right on both sides of the step. A larger difference is taken as a
 step of the carrier and placed at the largest step, as BPS sees it.
 
-A symbol uses pilots j - 2 to j + 1 only. Pilot j + 1 lies at most 2S - 1
+A symbol uses pilots j - 2 to j + 2 only. Pilot j + 1 lies at most 2S - 1
 symbols after any symbol of the segment, so it is visible at every S and
-LANES unless a gap or restart word cuts the look-ahead first. A pilot symbol
-needs no step search, so the lock state machine sees its quadrant S symbols
-after it at the latest.
+LANES unless a gap or restart word cuts the look-ahead first. Pilot j + 2
+lies at most 3S - 1 symbols after it, within the look-ahead at S = 32 and 64.
+A pilot symbol needs no step search, so the lock state machine sees its
+quadrant S symbols after it at the latest.
 
 Events. The offset of symbol n is K(n) = (q(n) - u(n)) mod 4, and the offset
 in force is 0 at every restart. A pilot whose offset differs from the offset
 in force counts one slip for its polarization, sets the slip flag of its word
 and becomes the offset in force. Its corrected symbols are the symbols of its
-segment that have its offset and whose words see the pilot.
+segment that have its offset and whose words see the pilot. Events use q(n),
+never q'(n).
 
-Limits. A symbol is turned only where its fine angle lies more than pi/4 from
-the reference. That takes noise that moves the reference that far, a carrier
-step between two pilots that is placed at a different step, a step of about
-3pi/8 that the mean leaves close to pi/4 on either side, or a segment without
-a usable pilot. Two neighbouring pilots that are both wrong can pass as a
-carrier step. With polarization averaging off the reference carries the noise
-of one pilot product, so at 8 dB a few segments in 10^4 can still keep a turn
-past a pilot. The verification chapter gives the counts.
+Limits. At S = 128 pilot j + 2 can lie beyond the look-ahead of the symbols
+before the first pilot of a restart segment, so those symbols follow that
+pilot alone when pilot j + 1 disagrees with it. A segment none of whose
+pilots j - 2 to j + 1 is available keeps the quadrant of the unwrap with
+offset 0. Two neighbouring pilots that are both wrong can pass as a carrier
+step. The verification chapter gives the counts.
 
 Final derotation
 ----------------
 
-With fine index a and quadrant q of the symbol::
+With index a and quadrant q of the symbol, a'(n) and q'(n) where the angle
+rule applies, else the fine index and q(n)::
 
     yI = cI * RC[a] + cQ * RS[a]
     yQ = cQ * RC[a] - cI * RS[a]

@@ -54,7 +54,8 @@ Units
    * - trg_slip
      - Pilot phases from the estimate interface, usable pilots, the
        reference of every segment and its largest step, the per-lane
-       quadrant, and the quarter-turn unwrap for the slip events and counts.
+       quadrant and rotation index, and the quarter-turn unwrap for the slip
+       events and counts.
    * - trg_comp
      - Final derotation, rounding to 8 bits, output register and flags, and
        pilot and error power.
@@ -168,12 +169,18 @@ The following rules add to or refine the block outline above.
    * - Slip quadrant
      - Every symbol takes the quarter turn that brings its fine angle nearest
        to the reference of its segment, the mean of the phases of the usable
-       pilots at its ends. A pilot more than pi/4 from both neighbours is
-       left out, so a single wrong pilot turns no payload symbol. Pilots more
-       than 3pi/8 apart are taken as a carrier step and split their segment
-       at its largest fine-angle step. No slip is searched for. A slip is
-       counted where the offset between quadrant and unwrap changes at a
-       pilot.
+       pilots at its ends. A pilot more than pi/4 from both of its judges
+       (the pilots next to it, or the two after it when the one before is
+       missing) is left out, so a single wrong pilot turns no payload
+       symbol, the first of a restart segment included. A segment without a
+       usable pilot takes an outer one. Pilots more than 3pi/8 apart are
+       taken as a carrier step and split their segment at its largest
+       fine-angle step. A payload symbol whose fine angle lies more than
+       pi/8 from the reference after its quarter turn is derotated by the
+       reference, because BPS at low SNR can settle near pi/4 from the
+       carrier for a whole block, where no quarter turn is right. No slip is
+       searched for. A slip is counted where the offset between quadrant and
+       unwrap changes at a pilot.
    * - Pilot phases
      - trg_pilot_est extracts the phase of every pilot next to the pair
        phases, and trg_slip takes it from the estimate interface and delays
