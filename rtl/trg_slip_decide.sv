@@ -24,9 +24,10 @@ module trg_slip_decide
     output logic [NSLOT-1:0][         1:0]           offset,
     output logic [NSLOT-1:0]                         slip
 );
-  // two pilots before the word, its own, and two after it, in stream order
+  // Two pilots before the word, its own, and three after it, in stream order. The third after
+  // it judges the right pilot of the open segment when that segment has no left pilot.
   localparam int BEHIND = 2;
-  localparam int AHEAD = 2;
+  localparam int AHEAD = 3;
   localparam int NSEQ = BEHIND + NSLOT + AHEAD;
 
   pilot_t [BEHIND-1:0]           context_pilot;
@@ -35,6 +36,7 @@ module trg_slip_decide
   logic   [    LOOK:0]           seen;
   pilot_t [  NSEQ-1:0]           seq;
   logic   [  NSEQ-2:0]           apart;
+  logic   [  NSEQ-3:0]           apart_two;
   logic   [  NSEQ-1:0]           usable;
   logic   [   NSLOT:0][PH_W-1:0] middle;
   logic   [   NSLOT:0][PH_W-1:0] chosen;
@@ -79,28 +81,41 @@ module trg_slip_decide
     end
   end
 
-  // a pilot more than pi/4 from both available neighbours is left out
+  // A pilot more than pi/4 from both of its judges is left out. The judges are its neighbours,
+  // or the two pilots after it when the one before is not available.
   always_comb begin
     for (int entry = 0; entry + 1 < NSEQ; entry++) begin
       apart[entry] = beyond(seq[entry].phase, seq[entry+1].phase, FAR_PHASE);
     end
+    for (int entry = 0; entry + 2 < NSEQ; entry++) begin
+      apart_two[entry] = beyond(seq[entry].phase, seq[entry+2].phase, FAR_PHASE);
+    end
     for (int entry = 0; entry < NSEQ; entry++) begin
       usable[entry] = seq[entry].avail;
-      if (entry > 0 && entry + 1 < NSEQ) begin
-        usable[entry] = seq[entry].avail & ~(seq[entry-1].avail & seq[entry+1].avail &
-                                             apart[entry-1] & apart[entry]);
+      if (entry > 0 && entry + 2 < NSEQ) begin
+        if (seq[entry-1].avail) begin
+          usable[entry] = seq[entry].avail & ~(seq[entry+1].avail & apart[entry-1] & apart[entry]);
+        end else begin
+          usable[entry] = seq[entry].avail &
+              ~(seq[entry+1].avail & seq[entry+2].avail & apart[entry] & apart_two[entry]);
+        end
       end
     end
   end
 
   // References of each segment from its two pilots, before and from its largest step, entry
   // npilot being the segment open at the end of the word. They differ only where the pilots lie
-  // more than 3pi/8 apart.
+  // more than 3pi/8 apart. A segment without a usable pilot takes the available pilot before
+  // its left one, else the one after its right one, whether usable or not.
   always_comb begin
     for (int entry = 0; entry <= NSLOT; entry++) begin
-      logic [PH_W-1:0] left;
-      logic [PH_W-1:0] right;
-      logic [PH_W-1:0] diff;
+      pilot_t            outer_left;
+      pilot_t            outer_right;
+      logic   [PH_W-1:0] left;
+      logic   [PH_W-1:0] right;
+      logic   [PH_W-1:0] diff;
+      outer_left = seq[BEHIND+entry-2];
+      outer_right = seq[BEHIND+entry+1];
       left = seq[BEHIND+entry-1].phase;
       right = seq[BEHIND+entry].phase;
       diff = right - left;
@@ -109,10 +124,13 @@ module trg_slip_decide
           beyond(right, left, SPLIT_PHASE);
       if (usable[BEHIND+entry-1] && usable[BEHIND+entry]) chosen[entry] = middle[entry];
       else if (usable[BEHIND+entry-1]) chosen[entry] = left;
-      else chosen[entry] = right;
-      first[entry]  = split[entry] ? left[PH_W-1-:REF_W] : chosen[entry][PH_W-1-:REF_W];
+      else if (usable[BEHIND+entry]) chosen[entry] = right;
+      else if (outer_left.avail) chosen[entry] = outer_left.phase;
+      else chosen[entry] = outer_right.phase;
+      first[entry] = split[entry] ? left[PH_W-1-:REF_W] : chosen[entry][PH_W-1-:REF_W];
       second[entry] = split[entry] ? right[PH_W-1-:REF_W] : chosen[entry][PH_W-1-:REF_W];
-      none[entry]   = ~usable[BEHIND+entry-1] & ~usable[BEHIND+entry];
+      none[entry] = ~usable[BEHIND+entry-1] & ~usable[BEHIND+entry] & ~outer_left.avail &
+          ~outer_right.avail;
     end
   end
 
