@@ -60,4 +60,11 @@ package trg_slip_pkg;
     return reference[REF_W-1-:2] + 2'd1 - 2'(reference[4:0] < idx);
   endfunction
 
+  // the search angle lies more than pi/8 from the reference
+  function automatic logic distant(logic [4:0] reference, logic [4:0] idx);
+    logic [4:0] diff;
+    diff = reference - idx;
+    return (diff < 5'd8) || (diff > 5'd24);
+  endfunction
+
 endpackage

@@ -30,6 +30,7 @@ module trg_slip_quad
     output logic [      3:0][BIN_W-1:0] bins_past
 );
   logic [GROUP-1:0]            past;
+  logic [GROUP-1:0]            payload;
   logic [REF_W-1:0]            first_here_held;
   logic [REF_W-1:0]            second_here_held;
   logic [REF_W-1:0]            first_next_held;
@@ -39,16 +40,25 @@ module trg_slip_quad
   logic [GROUP-1:0][IDX_W-1:0] idx_held;
   logic [GROUP-1:0][      1:0] near_early;
   logic [GROUP-1:0][      1:0] near_late;
+  logic [GROUP-1:0][REF_W-1:0] ref_early;
+  logic [GROUP-1:0][REF_W-1:0] ref_late;
+  logic [GROUP-1:0]            far_early;
+  logic [GROUP-1:0]            far_late;
+  logic [GROUP-1:0]            payload_held;
   logic [GROUP-1:0]            none;
   logic [GROUP-1:0]            past_held;
   logic [GROUP-1:0]            late;
   logic [GROUP-1:0][      1:0] offset;
   logic [GROUP-1:0][      1:0] quad_next;
+  logic [GROUP-1:0][REF_W-1:0] reference;
+  logic [GROUP-1:0]            turn;
+  logic [GROUP-1:0][IDX_W-1:0] idx_next;
 
   // lanes past the group's pilot belong to the next pilot
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       past[lane] = has_pilot & (POS_W'(lane) > pilot_pos);
+      payload[lane] = ~(has_pilot & (POS_W'(lane) == pilot_pos));
     end
   end
 
@@ -63,14 +73,17 @@ module trg_slip_quad
     none_next_held   <= none_next;
     idx_held         <= idx;
     past_held        <= past;
+    payload_held     <= payload;
   end
 
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      near_early[lane] =
-          nearest(past_held[lane] ? first_next_held : first_here_held, idx_held[lane]);
-      near_late[lane] =
-          nearest(past_held[lane] ? second_next_held : second_here_held, idx_held[lane]);
+      ref_early[lane] = past_held[lane] ? first_next_held : first_here_held;
+      ref_late[lane] = past_held[lane] ? second_next_held : second_here_held;
+      near_early[lane] = nearest(ref_early[lane], idx_held[lane]);
+      near_late[lane] = nearest(ref_late[lane], idx_held[lane]);
+      far_early[lane] = distant(ref_early[lane][4:0], idx_held[lane]);
+      far_late[lane] = distant(ref_late[lane][4:0], idx_held[lane]);
       none[lane] = past_held[lane] ? none_next_held : none_here_held;
     end
   end
@@ -85,12 +98,23 @@ module trg_slip_quad
     end
   end
 
-  // quadrant, and the offset from the count for the corrected symbols
+  // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
+  // search angle lies more than pi/8 from the reference is turned to the reference itself, which
+  // leaves its offset on the nearest quadrant.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       offset[lane] = none[lane] ? 2'd0 : (late[lane] ? near_late[lane] : near_early[lane]) -
           turn_sum[lane];
-      quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
+      reference[lane] = late[lane] ? ref_late[lane] : ref_early[lane];
+      turn[lane] = blind & payload_held[lane] & ~none[lane] &
+          (late[lane] ? far_late[lane] : far_early[lane]);
+      if (turn[lane]) begin
+        quad_next[lane] = reference[lane][REF_W-1-:2] + 2'(reference[lane][4]);
+        idx_next[lane]  = {~reference[lane][4], reference[lane][3:0]};
+      end else begin
+        quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
+        idx_next[lane]  = idx_held[lane];
+      end
     end
   end
 
@@ -101,7 +125,7 @@ module trg_slip_quad
 
   always_ff @(posedge clk) begin
     quad       <= quad_next;
-    idx_out    <= idx_held;
+    idx_out    <= idx_next;
     offset_bin <= offset;
     past_bin   <= past_held;
   end
