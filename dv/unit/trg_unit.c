@@ -83,6 +83,7 @@ struct unit {
     int64_t slips;
     int64_t corrections;
     int64_t late_slips;
+    int64_t rotated;
     int64_t zero_decided;
     int64_t mismatches;
     int combo_seen[COMBOS];
@@ -758,8 +759,9 @@ static int check_bps(struct unit *u, int64_t index, const svBitVecVal *idx, cons
     return 1;
 }
 
-static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, int slip,
-                      int event_valid, int event_seq, const svBitVecVal *counts)
+static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad,
+                      const svBitVecVal *rot, int slip, int event_valid, int event_seq,
+                      const svBitVecVal *counts)
 {
     struct trg_core *core = u->core;
 
@@ -776,10 +778,18 @@ static int check_slip(struct unit *u, int64_t index, const svBitVecVal *quad, in
     for (int i = 0; i < u->lanes; i++) {
         const struct trg_sym *s = trg_sym_at(core, index * u->lanes + i);
         for (int p = 0; p < 2; p++) {
+            /* a lane turned to its reference leaves with the reference's
+             * rotation, while its offset keeps the nearest quadrant */
+            int want_quad = s->turned[p] ? s->turn_quad[p] : s->quad[p];
+            int want_idx = s->turned[p] ? s->turn_idx[p] : s->fine[p];
             int got = (int)unpack(quad, (p * u->lanes + i) * 2, 2);
-            if (got != s->quad[p])
-                mismatch(u, "quadrant", index, p, i, s->quad[p], got);
-            u->turned += s->quad[p] != 0;
+            if (got != want_quad)
+                mismatch(u, "quadrant", index, p, i, want_quad, got);
+            int got_idx = (int)unpack(rot, (p * u->lanes + i) * 5, 5);
+            if (got_idx != want_idx)
+                mismatch(u, "rotation index", index, p, i, want_idx, got_idx);
+            u->turned += want_quad != 0;
+            u->rotated += s->turned[p];
             if (blind && s->pilot) {
                 int offset = (s->quad[p] - s->u[p]) & 3;
                 u->late_slips += slot > 0 && offset != u->offset_k[p];
@@ -826,7 +836,7 @@ int trg_unit_sample(void *handle, int rst_n, int valid, int sof, int framed, int
                     const svBitVecVal *sym, const svBitVecVal *pilot, const svBitVecVal *pval,
                     const svBitVecVal *pmag, const svBitVecVal *pphase, const svBitVecVal *idx,
                     const svBitVecVal *pquad, int out_valid, const svBitVecVal *out_idx, const svBitVecVal *out_pquad,
-                    int out_slip, int event_valid, int event_seq, const svBitVecVal *counts)
+                    const svBitVecVal *out_rot, int out_slip, int event_valid, int event_seq, const svBitVecVal *counts)
 {
     struct unit *u = (struct unit *)handle;
     int64_t expected = u->pipe[u->delay - 1];
@@ -839,8 +849,8 @@ int trg_unit_sample(void *handle, int rst_n, int valid, int sof, int framed, int
     }
     if (expected >= 0) {
         int ready = u->kind == UNIT_BPS ? check_bps(u, expected, out_idx, out_pquad) :
-                                          check_slip(u, expected, out_idx, out_slip, event_valid,
-                                                     event_seq, counts);
+                                          check_slip(u, expected, out_idx, out_rot, out_slip,
+                                                     event_valid, event_seq, counts);
         if (!ready) {
             printf("MISMATCH seed %d word %lld: the model cannot decide it at its output clock\n",
                    u->seed, (long long)expected);
@@ -880,11 +890,12 @@ int trg_unit_finish(void *handle, int need_combos)
                u->seed, (long long)u->words, (long long)u->lanes_checked, (long long)u->turned,
                (long long)u->pilots_checked, combos, COMBOS, (long long)u->mismatches);
     else
-        printf("RESULT seed %d: %lld words, %lld lanes (%lld quadrants other than 0), %lld pilots, "
-               "%lld slips (%lld at slot 1 or later), %lld corrected symbols, %lld mismatches\n",
+        printf("RESULT seed %d: %lld words, %lld lanes (%lld quadrants other than 0, %lld "
+               "rotations taken from the reference), %lld pilots, %lld slips (%lld at slot 1 or "
+               "later), %lld corrected symbols, %lld mismatches\n",
                u->seed, (long long)u->words, (long long)u->lanes_checked, (long long)u->turned,
-               (long long)u->pilots_checked, (long long)u->slips, (long long)u->late_slips,
-               (long long)u->corrections, (long long)u->mismatches);
+               (long long)u->rotated, (long long)u->pilots_checked, (long long)u->slips,
+               (long long)u->late_slips, (long long)u->corrections, (long long)u->mismatches);
     if (u->kind == UNIT_BPS && u->test == TEST_GROUPS)
         printf("RESULT seed %d: %lld flat symbols decided by their neighbours\n", u->seed,
                (long long)u->zero_decided);

@@ -25,7 +25,7 @@ package trg_unit_pkg;
     int est, int spacing, int offset, int pol_avg, int phases16, int sliding, int window, int joint,
     int floor_value, input sym_t sym, input pilot_t pilot, input pval_t pval, input pmag_t pmag,
     input pmag_t pphase, input idx_t idx, input pval_t pquad, int out_valid, input idx_t out_idx, input pval_t out_pquad,
-    int out_slip, int event_valid, int event_seq, input counts_t counts);
+    input idx_t out_rot, int out_slip, int event_valid, int event_seq, input counts_t counts);
 
   import "DPI-C" function int trg_unit_finish(chandle unit, int need_combos);
 

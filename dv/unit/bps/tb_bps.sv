@@ -114,7 +114,7 @@ module tb_bps;
                         int'(w.cfg.spacing), int'(w.cfg.offset), int'(w.cfg.pol_avg),
                         int'(w.cfg.phases16), int'(w.cfg.sliding), int'(w.cfg.window),
                         int'(w.cfg.joint), int'(w.cfg.floor), sym, pilot, pval, pmag, '0, '0, pquad,
-                        int'(word_out.valid === 1'b1), out_idx, out_pquad, 0, 0, 0, '0) != 0)
+                        int'(word_out.valid === 1'b1), out_idx, out_pquad, '0, 0, 0, 0, '0) != 0)
       driver.failures++;
 
     for (int k = DELAY - 1; k > 0; k--) sent[k] = sent[k-1];

@@ -31,8 +31,9 @@ module tb_slip;
 
   bit in_flight[DELAY];
 
-  // the quadrants and slip flags are held until the slip record of their word leaves
+  // the quadrants, rotations and slip flags are held until the slip record of their word leaves
   logic [LAG-1:0][1:0][LANES-1:0][1:0] quad_hold;
+  logic [LAG-1:0][1:0][LANES-1:0][IDX_W-1:0] rot_hold;
   logic [LAG-1:0][1:0]                 slip_hold;
 
   trg_unit_driver #(
@@ -65,6 +66,7 @@ module tb_slip;
     pmag_t pphase = '0;
     idx_t idx = '0;
     idx_t out_quad = '0;
+    idx_t out_rot = '0;
     counts_t counts;
     pilot[LANES-1:0] = word.pilot;
     pval[2*NSLOT*2-1:0] = word.pval;
@@ -73,6 +75,7 @@ module tb_slip;
     idx[2*LANES*IDX_W-1:0] = fine.idx;
     pquad[2*NSLOT*2-1:0] = fine.pquad;
     out_quad[2*LANES*2-1:0] = quad_hold[LAG-1];
+    out_rot[2*LANES*IDX_W-1:0] = rot_hold[LAG-1];
     counts = {stat.corr_count, stat.slip_count};
 
     if (in_flight[DELAY-1]) driver.checked++;
@@ -82,16 +85,18 @@ module tb_slip;
                         int'(word.cfg.pol_avg), int'(word.cfg.phases16), int'(word.cfg.sliding),
                         int'(word.cfg.window), int'(word.cfg.joint), int'(word.cfg.floor), '0, pilot,
                         pval, pmag, pphase, idx, pquad, int'(in_flight[DELAY-1]), out_quad, '0,
-                        int'(slip_hold[LAG-1]), int'(stat.slip_valid === 1'b1), int'(stat.slip_seq),
+                        out_rot, int'(slip_hold[LAG-1]), int'(stat.slip_valid === 1'b1), int'(stat.slip_seq),
                         counts) != 0)
       driver.failures++;
 
     // quad has no valid bit, so the bench tracks the words in flight itself
     for (int k = LAG - 1; k > 0; k--) begin
       quad_hold[k] = quad_hold[k-1];
+      rot_hold[k]  = rot_hold[k-1];
       slip_hold[k] = slip_hold[k-1];
     end
     quad_hold[0] = quad.quad;
+    rot_hold[0]  = quad.idx;
     slip_hold[0] = quad.slip;
     for (int k = DELAY - 1; k > 0; k--) in_flight[k] = in_flight[k-1];
     in_flight[0] = valid;
