@@ -19,7 +19,7 @@ module trg_comp
   localparam int NSLOT = nslot(LANES);
   localparam int GROUP = (LANES < 16) ? LANES : 16;
   localparam int NGROUP = LANES / GROUP;
-  localparam int HOLD = st_quad(LANES) - st_fine(LANES) - 2;
+  localparam int HOLD = st_quad(LANES) - st_fine(LANES);
   localparam int FLAG_DEPTH = latency(LANES) - 2 - st_fine(LANES);
 
   typedef struct packed {
@@ -39,14 +39,15 @@ module trg_comp
   logic                                  valid_last;
   logic    [1:0][LANES-1:0][2*SYM_W-1:0] result;
   logic    [1:0][LANES-1:0][2*SYM_W-1:0] out_sym;
+  logic    [1:0]                         slip_last;
 
-  // the gap flag and the pilot magnitudes and quadrants end at the slip decision
+  // the gap flag, the pilot magnitudes and the fine search results end at the slip decision
   // verilator lint_off UNUSEDSIGNAL
   logic                                  unused_fields;
-  assign unused_fields = ^{word.cut_after, word.pmag, fine.pquad};
+  assign unused_fields = ^{word.cut_after, word.pmag, fine.idx, fine.pquad};
   // verilator lint_on UNUSEDSIGNAL
 
-  // fine multiply, quadrant and rounding
+  // rotation by the index and quadrant of the slip decision, and rounding
   for (genvar pol = 0; pol < 2; pol++) begin : g_pol
     for (genvar group = 0; group < NGROUP; group++) begin : g_group
       trg_comp_group #(
@@ -55,7 +56,7 @@ module trg_comp
       ) u_group (
           .clk   (clk),
           .coarse(word.sym[pol][group*GROUP+:GROUP]),
-          .idx   (fine.idx[pol][group*GROUP+:GROUP]),
+          .idx   (quad.idx[pol][group*GROUP+:GROUP]),
           .quad  (quad.quad[pol][group*GROUP+:GROUP]),
           .result(result[pol][group*GROUP+:GROUP])
       );
@@ -111,6 +112,16 @@ module trg_comp
     header_last <= header_flag;
   end
 
+  // slip flags up to the output stage
+  trg_delay #(
+      .W    (2),
+      .DEPTH(latency(LANES) - 1 - st_quad(LANES))
+  ) u_slip (
+      .clk (clk),
+      .din (quad.slip),
+      .dout(slip_last)
+  );
+
   // output flags, low outside valid words
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,7 +135,7 @@ module trg_comp
       out_sof   <= valid_last & header_last.sof;
       out_pilot <= valid_last ? header_last.pilot : '0;
       out_lock  <= valid_last & header_last.framed & stat.lock_flag;
-      out_slip  <= valid_last ? quad.slip : '0;
+      out_slip  <= valid_last ? slip_last : '0;
     end
   end
 

@@ -3,7 +3,7 @@ module trg_comp_group
   import trg_tables_pkg::*;
 #(
     parameter int GROUP = 16,
-    parameter int HOLD  = 2
+    parameter int HOLD  = 4
 ) (
     input  logic                           clk,
     input  logic [GROUP-1:0][2*CSYM_W-1:0] coarse,
@@ -54,6 +54,9 @@ module trg_comp_group
     return rounded[SYM_W-1:0];
   endfunction
 
+  logic [GROUP-1:0][2*CSYM_W-1:0] coarse_held;
+  logic [GROUP-1:0][1:0] quad_prod;
+  logic [GROUP-1:0][1:0] quad_fine;
   coarse_t [GROUP-1:0] coarse_i;
   pair_t [GROUP-1:0] coarse_sum;
   pair_t [GROUP-1:0] coarse_diff;
@@ -65,16 +68,24 @@ module trg_comp_group
   rot_t [GROUP-1:0] prod_cos;
   part_t [GROUP-1:0] fine_i;
   part_t [GROUP-1:0] fine_q;
-  part_t [GROUP-1:0] held_i;
-  part_t [GROUP-1:0] held_q;
+
+  // wait for the rotation index and quadrant
+  trg_delay #(
+      .W    (GROUP * 2 * CSYM_W),
+      .DEPTH(HOLD)
+  ) u_hold (
+      .clk (clk),
+      .din (coarse),
+      .dout(coarse_held)
+  );
 
   // three products per symbol
   // ci RC + cq RS = ci (RC - RS) + RS (ci + cq) and cq RC - ci RS = ci (RC - RS) + RC (cq - ci)
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       coarse_t coarse_q;
-      coarse_i[lane] = coarse[lane][CSYM_W-1:0];
-      coarse_q = coarse[lane][2*CSYM_W-1:CSYM_W];
+      coarse_i[lane] = coarse_held[lane][CSYM_W-1:0];
+      coarse_q = coarse_held[lane][2*CSYM_W-1:CSYM_W];
       coarse_sum[lane] = pair_t'(coarse_i[lane]) + pair_t'(coarse_q);
       coarse_diff[lane] = pair_t'(coarse_q) - pair_t'(coarse_i[lane]);
       table_cos[lane] = rot_cos(idx[lane]);
@@ -98,6 +109,7 @@ module trg_comp_group
       prod_sin[lane]  <= product(coarse_sum[lane], table_sin[lane]);
       prod_cos[lane]  <= product(coarse_diff[lane], table_cos[lane]);
     end
+    quad_prod <= quad;
   end
 
   always_ff @(posedge clk) begin
@@ -105,24 +117,15 @@ module trg_comp_group
       fine_i[lane] <= reduce(prod_diff[lane] + prod_sin[lane]);
       fine_q[lane] <= reduce(prod_diff[lane] + prod_cos[lane]);
     end
+    quad_fine <= quad_prod;
   end
-
-  // wait for the quadrant
-  trg_delay #(
-      .W    (2 * GROUP * $bits(part_t)),
-      .DEPTH(HOLD)
-  ) u_hold (
-      .clk (clk),
-      .din ({fine_q, fine_i}),
-      .dout({held_q, held_i})
-  );
 
   // quarter turns, exact ahead of the rounding
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       result[lane] = {
-        round_sat(quad[lane][0] ? held_i[lane] : held_q[lane], ^quad[lane]),
-        round_sat(quad[lane][0] ? held_q[lane] : held_i[lane], quad[lane][1])
+        round_sat(quad_fine[lane][0] ? fine_i[lane] : fine_q[lane], ^quad_fine[lane]),
+        round_sat(quad_fine[lane][0] ? fine_q[lane] : fine_i[lane], quad_fine[lane][1])
       };
     end
   end

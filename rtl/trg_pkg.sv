@@ -195,7 +195,7 @@ package trg_pkg;
   endfunction
 
   function automatic int latency(int lanes);
-    return st_quad(lanes) + 1;
+    return st_quad(lanes) + 3;
   endfunction
 
   // loop reinitialization delay in words, longer than the path from the loop to the lock machine
