@@ -8,7 +8,7 @@ module tb_gate_reset;
   localparam int LA_BPS = LANES >= 64 ? 1 :
                           (1 + 30 / LANES > 64 / LANES - 1 ? 1 + 30 / LANES : 64 / LANES - 1);
   localparam int LA_SLIP = 1 + 254 / LANES;
-  localparam int LATENCY = 27 + LA_INTERP + LA_BPS + LA_SLIP;
+  localparam int LATENCY = 29 + LA_INTERP + LA_BPS + LA_SLIP;
 
   localparam int DATA_W = 2 * LANES * 16;
   localparam logic [11:0] ID_ADDR = 12'h000;

@@ -89,7 +89,7 @@ static int latency_of(int lanes)
     int interp = 1 + 254 / lanes;
     int bps = lanes >= 64 ? 1 : (1 + 30 / lanes > 64 / lanes - 1 ? 1 + 30 / lanes : 64 / lanes - 1);
     int slip = 1 + 254 / lanes;
-    return 27 + interp + bps + slip;
+    return 29 + interp + bps + slip;
 }
 
 static void print_bits(FILE *file, const uint32_t *words, int bits)

@@ -38,7 +38,7 @@ struct trg_core *trg_core_new(int lanes, int exact)
     core->la_interp = 1 + 254 / lanes;
     core->la_bps = lanes >= 64 ? 1 : (1 + 30 / lanes > 64 / lanes - 1 ? 1 + 30 / lanes : 64 / lanes - 1);
     core->la_slip = 1 + 254 / lanes;
-    core->latency = 27 + core->la_interp + core->la_bps + core->la_slip;
+    core->latency = 29 + core->la_interp + core->la_bps + core->la_slip;
 
     int64_t needed = core->latency + 64 + 3 * (256 / lanes);
     core->ring_words = 1;

@@ -17,7 +17,7 @@ module tb_top;
   localparam int LA_BPS = LANES >= 64 ? 1 :
                           (1 + 30 / LANES > 64 / LANES - 1 ? 1 + 30 / LANES : 64 / LANES - 1);
   localparam int LA_SLIP = 1 + 254 / LANES;
-  localparam int LATENCY = 27 + LA_INTERP + LA_BPS + LA_SLIP;
+  localparam int LATENCY = 29 + LA_INTERP + LA_BPS + LA_SLIP;
 
   trg_tb_if bus ();
 
