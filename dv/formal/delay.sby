@@ -16,7 +16,7 @@ smtbmc yices
 [script]
 raw: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=9
 bps: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=22
-flag: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=66
+flag: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=68
 slip: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=69
 interp: read_slang trg_delay.sv trg_valid_delay.sv trg_delay_formal.sv --top trg_delay_formal -G DEPTH=69
 prep -top trg_delay_formal

@@ -54,21 +54,6 @@ module trg_stream_formal
     expect_seq <= {expect_seq[LATENCY-2:0], in_count};
   end
 
-  // slip records leave one clock after the output stage
-  logic                          valid_after;
-  logic [      SEQ_W-1:0]        seq_after;
-  logic [        LATENCY:0]      expect_valid_ext;
-  logic [LATENCY:0][SEQ_W-1:0]   expect_seq_ext;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) valid_after <= 1'b0;
-    else valid_after <= expect_valid[LATENCY-1];
-    seq_after <= expect_seq[LATENCY-1];
-  end
-
-  assign expect_valid_ext = {valid_after, expect_valid};
-  assign expect_seq_ext   = {seq_after, expect_seq};
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_count <= '0;
@@ -199,8 +184,8 @@ module trg_stream_formal
   for (genvar b = 0; b < NBOUND; b++) begin : g_bound
     always_comb begin
       if (started) begin
-        a_bound_valid : assert (bound_valid[b] == expect_valid_ext[BOUND_STAGE[b]-1]);
-        a_bound_seq : assert (!bound_valid[b] || bound_seq[b] == expect_seq_ext[BOUND_STAGE[b]-1]);
+        a_bound_valid : assert (bound_valid[b] == expect_valid[BOUND_STAGE[b]-1]);
+        a_bound_seq : assert (!bound_valid[b] || bound_seq[b] == expect_seq[BOUND_STAGE[b]-1]);
       end
     end
   end
@@ -242,8 +227,8 @@ module trg_stream_formal
   for (genvar s = st_fine(LANES) + 1; s <= st_quad(LANES) + 2; s++) begin : g_slip_stage
     always_comb begin
       if (started) begin
-        a_slip_valid : assert (slip_valid[s] == expect_valid_ext[s-1]);
-        a_slip_seq : assert (!slip_valid[s] || slip_seq[s] == expect_seq_ext[s-1]);
+        a_slip_valid : assert (slip_valid[s] == expect_valid[s-1]);
+        a_slip_seq : assert (!slip_valid[s] || slip_seq[s] == expect_seq[s-1]);
       end
     end
   end
