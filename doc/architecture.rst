@@ -103,8 +103,11 @@ registers advance only on valid words.
      - Rotations, distances, sums with the look-ahead word, argmin
    * - 26 to 29
      - trg_slip, trg_comp
-     - Slip decision beside the fine multiply (2)
-   * - 30
+     - Slip decision, with the coarse symbols held beside it
+   * - 30, 31
+     - trg_comp
+     - Table lookup at the slip index, fine multiply (2)
+   * - 32
      - trg_comp
      - Quadrant, rounding, output register
 
@@ -139,9 +142,10 @@ register. A commit word reads the engine tables, and trg_ingress keeps a copy
 for the later words of its set. No write to a mode register, LFSR_TAPS
 included, delays a commit.
 
-The coarse symbols travel through trg_bps with the word, so trg_comp receives
-them at the fine-index stage and runs its multiply while trg_slip decides the
-quadrant.
+The coarse symbols travel through trg_bps with the word. trg_comp receives
+them at the fine-index stage and holds them while trg_slip decides the
+rotation index and quadrant of every lane, and its fine multiply starts from
+that index.
 
 Design rules
 ------------

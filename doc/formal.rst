@@ -28,7 +28,7 @@ symbols). These stage assertions are checked like the others.
      - Engine
      - Run time
    * - ``delay``
-     - ``trg_delay`` and ``trg_valid_delay`` at DEPTH = 9, 22, 66, 67 and 69
+     - ``trg_delay`` and ``trg_valid_delay`` at DEPTH = 9, 22, 68 and 69
      - Delay-line ordering, no word lost or duplicated
      - smtbmc yices, k-induction, depth 3
      - 15 s
@@ -57,7 +57,7 @@ The harness feeds the data line with the count of accepted words since the
 datapath reset, so each word carries its own number, and feeds the valid
 line with a free ``in_valid``. The depths are those of the ingress payload
 line (9) and of the word delay lines of interpolation (69), blind phase
-search (22), slip records (69) and the output flags (66) at LANES = 4.
+search (22), slip records (69) and the output flags (68) at LANES = 4.
 
 .. list-table::
    :header-rows: 1
@@ -95,14 +95,14 @@ earlier accepted words as its expected sequence number.
    * - Assertion
      - Statement
    * - ``a_out_valid``
-     - ``out_valid`` is ``in_valid`` delayed by LATENCY = 170 clocks, and
+     - ``out_valid`` is ``in_valid`` delayed by LATENCY = 172 clocks, and
        words inside at a datapath reset never appear.
    * - ``a_out_sof``
      - ``out_sof`` is ``in_sof`` of the word.
    * - ``a_bound_valid``
      - At each unit boundary the valid is the input valid delayed by the
        stage of the boundary: raw word (11), coarse word (80), fine word
-       (102), output flags (168) and slip records (171).
+       (102), slip records (171) and output flags (170).
    * - ``a_bound_seq``
      - Every valid word at a boundary carries the sequence number of the
        word accepted that many clocks earlier.

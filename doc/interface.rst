@@ -187,7 +187,7 @@ are high. There is no backpressure. Valid may drop for any number of clocks.
 Every accepted word leaves exactly once and in order unless a datapath reset
 discards it (see Resets). A word presented at the input in cycle c is
 presented at the output in cycle c + LATENCY, so ``out_valid`` is
-``in_valid`` delayed by LATENCY cycles outside reset. LATENCY is 30 at
+``in_valid`` delayed by LATENCY cycles outside reset. LATENCY is 32 at
 LANES = 256 in every mode and through every commit.
 
 At other LANES the look-ahead of interpolation, blind phase search and slip
@@ -198,7 +198,7 @@ division::
     LA_BPS    = 1                                   (LANES >= 64)
                 max(1 + 30 / LANES, 64 / LANES - 1)   (LANES < 64)
     LA_SLIP   = 1 + 254 / LANES
-    LATENCY   = 27 + LA_INTERP + LA_BPS + LA_SLIP
+    LATENCY   = 29 + LA_INTERP + LA_BPS + LA_SLIP
 
 .. list-table::
    :header-rows: 1
@@ -212,13 +212,13 @@ division::
      - 8
      - 4
    * - LATENCY
-     - 30
      - 32
-     - 36
-     - 44
-     - 62
-     - 98
-     - 170
+     - 34
+     - 38
+     - 46
+     - 64
+     - 100
+     - 172
 
 No word stays inside when traffic stops. The symbols of a word see later
 symbols only up to the first clock without a valid word after it, as the

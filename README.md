@@ -20,7 +20,7 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
 
 ## Features
 
-- 512 symbols in and out on every valid clock at a fixed latency of 30
+- 512 symbols in and out on every valid clock at a fixed latency of 32
   clocks at LANES = 256, in every mode and through commits. There is no
   backpressure, and valid may drop for any number of clocks.
 - QPSK, 16QAM or 64QAM chosen at run time.
@@ -104,7 +104,7 @@ square QAM.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 30 clocks on every word in every mode and through commits at LANES = 256, and 36 at LANES = 64, 62 at LANES = 16, 170 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 32 clocks on every word in every mode and through commits at LANES = 256, and 38 at LANES = 64, 64 at LANES = 16, 172 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs) and LANES = 64 (88 runs) on the RTL before the current slip, commit and reset changes, and at LANES = 16 (178 runs) and LANES = 4 (117 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
