@@ -22,7 +22,7 @@ package trg_tests_slip_pkg;
     static function bit handles(string name);
       return name inside {"slip_random", "slip_counted", "slip_floor_words", "slip_floor_edge", "pol_skew",
                           "slip_idle", "slip_step_edge", "slip_turn_end", "slip_right_payload",
-                          "slip_outlived", "slip_lone_step"};
+                          "slip_outlived", "slip_lone_step", "slip_first_pilot"};
     endfunction
 
     task commit_floor(int value);
@@ -597,6 +597,100 @@ package trg_tests_slip_pkg;
       if (lanes <= spacing && counts[5] == 0) fail("no word of a lone turned pilot was checked for slip flags");
     endtask
 
+    // payload from the restart word up to pilot j + 2 of each case, once its
+    // last word is out; counts are checked, missing, turned before pilot j,
+    // turned up to pilot j + 1 and turned up to pilot j + 2
+    function void check_restarts(ref longint restarts[$], input bit final_check, ref longint counts[5]);
+      longint first;
+      longint pilot;
+      int     turn;
+      int     part;
+      while (restarts.size() > 0 &&
+             (final_check || out_words > word_of(pilot_from(symbol_of(restarts[0], 0)) + 2 * spacing) + 2)) begin
+        first = symbol_of(restarts.pop_front(), 0);
+        pilot = pilot_from(first);
+        for (longint n = first; n < pilot + 2 * spacing; n++) begin
+          if (n >= pilot && (n - pilot) % spacing == 0) continue;
+          part = n < pilot ? 2 : n < pilot + spacing ? 3 : 4;
+          for (int p = 0; p < 2; p++) begin
+            turn = trg_channel_symbol_turn(channel, n, p);
+            counts[0]++;
+            if (turn < 0) begin
+              counts[1]++;
+            end else if (turn != 0) begin
+              if (counts[2] + counts[3] + counts[4] < 8)
+                notes.push_back($sformatf("word %0d lane %0d pol %0d, %0d symbols after the restart word: expected turn 0, got %0d",
+                                          word_of(n), n % lanes, p, n - first, turn));
+              counts[part]++;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Blind 16QAM at 26 dB without phase noise or frequency offset. Once
+    // locked, COMMIT is written with the shadow set unchanged, so every
+    // second superframe start is a restart word. The first pilot of each
+    // restart segment comes a quarter turn off on both polarizations, and
+    // every other pilot is right. The first pilot has no pilot before it to
+    // be judged against, so no payload symbol from the restart word up to
+    // pilot j + 2 may come out turned.
+    task test_slip_first_pilot();
+      int     events = 24;
+      int     superframe = 32;
+      int     placed;
+      longint restart;
+      longint pilot;
+      int unsigned commits;
+      longint restarts[$];
+      longint counts[5];
+      est_mode = EST_BLIND;
+      format   = FORMAT_16QAM;
+      spacing  = 32;
+      offset   = 0;
+      set_bps(16, 1'b1, 16, 1'b1);
+      modes_from_plusargs();
+      void'($value$plusargs("EVENTS=%d", events));
+      void'($value$plusargs("SUPERFRAME=%d", superframe));
+      sf_words = words_at_16(superframe);
+      budget = 200000 + longint'(events) * 4 * sf_words;
+      trg_channel_set_noise(channel, 26.0);
+      note_mode($sformatf(", 26 dB, superframe %0d words", sf_words));
+      start_modes(lock_value, floor_value);
+      await_lock(400 * 256 / lanes, "before the first restart");
+
+      while (placed < events) begin
+        restart = (stream.words / sf_words + 2) * sf_words;
+        pilot = pilot_from(symbol_of(restart, 0));
+        trg_channel_set_step(channel, pilot, PI / 2);
+        trg_channel_set_step(channel, pilot + 1, -PI / 2);
+
+        // the request goes in after the superframe start before the restart word
+        wait_sent(restart - sf_words);
+        commits = trg_model_commits(model);
+        commit_set(1'b0, 1'b0);
+        wait_sent(restart + 1);
+        clocks(2);
+        if (trg_model_commits(model) != commits + 1)
+          fail($sformatf("%0d commits instead of one by restart word %0d", trg_model_commits(model) - commits,
+                         restart));
+        restarts.push_back(restart);
+        placed++;
+        check_restarts(restarts, 1'b0, counts);
+      end
+      run_words(2 * spacing / lanes + 4);
+      drain();
+      check_restarts(restarts, 1'b1, counts);
+      note_channel(0, "stream");
+      notes.push_back($sformatf("%0d restarts, %0d payload symbols checked, %0d not received, turned %0d before the first pilot, %0d up to the second, %0d up to the third, %0d lock rises",
+                                placed, counts[0], counts[1], counts[2], counts[3], counts[4], lock_rises));
+      if (counts[0] == counts[1])
+        fail($sformatf("none of %0d payload symbols after the restarts was received", counts[0]));
+      if (counts[2] + counts[3] + counts[4] != 0)
+        fail($sformatf("%0d of %0d payload symbols turned after %0d restarts with a turned first pilot (%0d before it, %0d and %0d in the next two segments)",
+                       counts[2] + counts[3] + counts[4], counts[0], placed, counts[2], counts[3], counts[4]));
+    endtask
+
     virtual task run_extra(output bit known);
       known = 1'b1;
       case (name)
@@ -624,7 +718,8 @@ package trg_tests_slip_pkg;
           join_none
           test_slip_idle();
         end
-        "slip_step_edge", "slip_turn_end", "slip_right_payload", "slip_outlived", "slip_lone_step": begin
+        "slip_step_edge", "slip_turn_end", "slip_right_payload", "slip_outlived", "slip_lone_step",
+            "slip_first_pilot": begin
           fork
             watch_ports();
           join_none
@@ -634,6 +729,7 @@ package trg_tests_slip_pkg;
             "slip_turn_end": test_slip_turn_end();
             "slip_right_payload": test_slip_right_payload();
             "slip_lone_step": test_slip_lone_step();
+            "slip_first_pilot": test_slip_first_pilot();
             default: test_slip_outlived();
           endcase
         end
