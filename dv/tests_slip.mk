@@ -30,6 +30,30 @@ DV_TESTS_SLIP_PILOT = \
 	slip_outlived_8db_long_sf:slip_outlived:251:+WORDS=7500,+SUPERFRAME=256
 DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_PILOT))
 
+# Outlived turns in the six blind modes that kept one over 10^6 symbols.
+# WORDS and SUPERFRAME scale below LANES = 16, so each run holds 80,000
+# symbols, 2,500 pilot segments per polarization, at LANES = 16 and 4.
+DV_TESTS_SLIP_OUTLIVED = \
+	slip_outlived_block32_joint:slip_outlived:286:+SLIDING=0,+WINDOW=32,+JOINT=1,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_block32_pol:slip_outlived:287:+SLIDING=0,+WINDOW=32,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_block64_joint:slip_outlived:288:+SLIDING=0,+WINDOW=64,+JOINT=1,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_block64_pol:slip_outlived:289:+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_slide16_pol:slip_outlived:290:+SLIDING=1,+WINDOW=16,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_slide64_pol:slip_outlived:291:+SLIDING=1,+WINDOW=64,+JOINT=0,+WORDS=5000,+SUPERFRAME=256
+DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_OUTLIVED))
+
+# A first pilot of a restart segment a quarter turn off, 24 restarts a run
+DV_TESTS_SLIP_RESTART = \
+	slip_first_pilot_s32_o0:slip_first_pilot:292:+SPACING=32,+OFFSET=0 \
+	slip_first_pilot_s32_o5:slip_first_pilot:293:+SPACING=32,+OFFSET=5 \
+	slip_first_pilot_s32_o20:slip_first_pilot:294:+SPACING=32,+OFFSET=20 \
+	slip_first_pilot_s32_o31:slip_first_pilot:295:+SPACING=32,+OFFSET=31 \
+	slip_first_pilot_s64_o20:slip_first_pilot:296:+SPACING=64,+OFFSET=20 \
+	slip_first_pilot_s32_o5_single:slip_first_pilot:297:+SPACING=32,+OFFSET=5,+POL_AVG=0 \
+	slip_first_pilot_s32_o20_block:slip_first_pilot:298:+SPACING=32,+OFFSET=20,+SLIDING=0,+JOINT=0 \
+	slip_first_pilot_s128_o20:slip_first_pilot:299:+SPACING=128,+OFFSET=20
+DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_RESTART))
+
 # A lone pilot a quarter turn off with a carrier step 16 symbols after it,
 # repeated a fixed number of times, so the runs fit every lane count.
 DV_TESTS_SLIP += \
