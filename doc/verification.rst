@@ -105,10 +105,11 @@ Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
 ``dv/tests_*.mk``) run only on that model. Each has a twin with sixteen times
 the words in the LANES = 16 list, except the ``loop_step``, ``loop_ramp`` and
 ``loop_restart`` tests, whose twins would take several minutes each.
-``slip_turn_end``, ``slip_right_payload``, ``slip_outlived_8db`` and
-``slip_outlived_8db_long_sf`` join the main list at LANES = 16 and 4 only.
+``slip_turn_end``, ``slip_right_payload``, the ``slip_outlived`` runs other
+than ``slip_outlived256_8db`` and the ``slip_first_pilot`` runs join the main
+list at LANES = 16 and 4 only.
 The first two place an idle clock after a symbol that ends a word at those
-sizes alone, and the other two have the same symbol count at both. The four
+sizes alone, and the others have the same symbol count at both. The four
 ``slip_outlived256_8db`` runs are sized for LANES = 256 and have no twin,
 because ``slip_outlived_8db`` covers more symbols at LANES = 16. ``DV_SELECT`` picks runs of ``make test`` by a regular
 expression on their labels.
@@ -124,21 +125,21 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - LANES = 16 lists
      - Runs
    * - ``make test``
-     - 115
+     - 131
      - 61
-     - 176
+     - 192
    * - ``make test DV_LANES=4 DV_TESTS_16=``
-     - 115
+     - 131
      - none
-     - 115
+     - 131
    * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 122 (111 and 11 twins)
+     - 124 (113 and 11 twins)
      - none
-     - 122
+     - 124
    * - ``make test DV_LANES=256``
-     - 135
+     - 137
      - 61
-     - 196
+     - 198
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -859,7 +860,12 @@ Test plan
        symbols (``+SUPERFRAME=256``, counted like WORDS), so 30,000 words
        with superframes of 1,024 words at LANES = 4, and the
        ``slip_outlived256_8db`` runs take 400 words with superframes of 16
-       words at LANES = 256 on four seeds.
+       words at LANES = 256 on four seeds. The ``slip_outlived_block32``,
+       ``_block64``, ``_slide16`` and ``_slide64`` runs take the six blind
+       modes that kept a turn past a pilot over 10^6 symbols (block 32 and
+       64, joint and per polarization, and sliding 16 and 64 per
+       polarization) over 5,000 words with superframes of 256 words, so
+       2,500 pilot segments per polarization at LANES = 16 and 4.
    * - ``slip_lone_step``
      - Blind DP-16QAM at 26 dB without phase noise, 16 phases, window of 16,
        S = 32. Once locked, 48 pilots, each ten or more spacings from the
@@ -874,6 +880,18 @@ Test plan
        turned pilot is left out, so its word may carry no slip flag where it
        holds no other pilot. The search can still slip across the carrier
        step, and the pilot after it then counts a slip.
+   * - ``slip_first_pilot``
+     - Blind DP-16QAM at 26 dB without phase noise or frequency offset, 16
+       phases, joint sliding window of 16, superframes of 32 words
+       (``+SUPERFRAME``, counted like WORDS). Once locked, COMMIT is written
+       24 times (``+EVENTS``) with the shadow set unchanged, so every second
+       superframe start is a restart word, and the first pilot of each
+       restart segment is sent a quarter turn off on both polarizations.
+       The model must take each commit at its word. No payload symbol from
+       the restart word up to the third pilot of the segment may come out
+       turned. The ``slip_first_pilot`` runs take S = 32 at offsets 0, 5, 20
+       and 31, S = 64 and 128 at offset 20, polarization averaging off
+       (``_single``) and block averaging per polarization (``_block``).
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.
