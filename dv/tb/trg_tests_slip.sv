@@ -619,7 +619,7 @@ package trg_tests_slip_pkg;
               counts[1]++;
             end else if (turn != 0) begin
               if (counts[2] + counts[3] + counts[4] < 8)
-                notes.push_back($sformatf("word %0d lane %0d pol %0d, %0d symbols after the restart word: expected turn 0, got %0d",
+                notes.push_back($sformatf("word %0d lane %0d pol %0d, symbol %0d of the restart segment: expected turn 0, got %0d",
                                           word_of(n), n % lanes, p, n - first, turn));
               counts[part]++;
             end
