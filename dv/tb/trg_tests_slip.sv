@@ -488,8 +488,26 @@ package trg_tests_slip_pkg;
     // DP-16QAM at 8 dB and 1 MHz, blind, 16 phases, joint sliding window of
     // 16, S = 32, no gaps. No segment between two pilots may keep the quarter
     // turn of the segment before it. SUPERFRAME counts words like WORDS.
+    // the same segment turns as the channel counts them, taken from the
+    // output as it leaves, to name the pilots that a turn outlived
+    function void locate_outlived(ref longint pilot, ref int previous[2], input bit final_check);
+      int turn;
+      while (final_check ? word_of(pilot + spacing - 1) < out_words : word_of(pilot + spacing) + 2 < out_words) begin
+        for (int p = 0; p < 2; p++) begin
+          turn = trg_channel_turn(channel, pilot + 1, pilot + spacing - 1, p);
+          if (turn > 0 && turn == previous[p])
+            notes.push_back($sformatf("pol %0d: segment after pilot %0d (word %0d lane %0d) turned by %0d like the one before, expected 0",
+                                      p, pilot, word_of(pilot), pilot % lanes, turn));
+          previous[p] = turn;
+        end
+        pilot += spacing;
+      end
+    endfunction
+
     task test_slip_outlived();
       int superframe;
+      longint pilot;
+      int previous[2] = '{-1, -1};
       est_mode = EST_BLIND;
       format   = FORMAT_16QAM;
       spacing  = 32;
@@ -502,8 +520,13 @@ package trg_tests_slip_pkg;
       trg_channel_set_point(channel, 0, 2 * sf_words);
       note_mode($sformatf(", 8 dB, 1 MHz, superframe %0d words", sf_words));
       start_modes(lock_value, floor_value);
-      run_words(scale);
+      pilot = pilot_from(symbol_of(2 * sf_words, 0));
+      while (stream.words < scale) begin
+        run_words(1);
+        locate_outlived(pilot, previous, 1'b0);
+      end
       drain();
+      locate_outlived(pilot, previous, 1'b1);
       note_channel(0, "stream");
       if (trg_channel_bits(channel, 0) == 0) fail("no payload bit was counted");
       if (trg_channel_outlived(channel, 0) != 0)
