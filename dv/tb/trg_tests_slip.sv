@@ -362,11 +362,12 @@ package trg_tests_slip_pkg;
     // -pi/8 and +pi/8 in turn. Each step lies on a block boundary halfway
     // between two pilots, so the block decision moves by exactly pi/4, up at
     // one step and down at the next. The carrier steps in every second
-    // segment only. Pilots that alternate between the two angles would lie
-    // about pi/4 from both neighbours, where leaving a pilot out turns on
-    // the rounding of its phase. Here every pilot has a neighbour at its own
-    // angle, and a segment with a step takes its reference halfway between
-    // them. No symbol may turn and no slip may be reported.
+    // segment only, the first step after the second pilot. Pilots that
+    // alternate between the two angles would lie about pi/4 from both
+    // judges, where leaving a pilot out turns on the rounding of its phase.
+    // Here every pilot has a judge at its own angle, the first pilot of the
+    // run included, and a segment with a step takes its reference halfway
+    // between them. No symbol may turn and no slip may be reported.
     task test_slip_step_edge();
       longint next_step;
       int     steps;
@@ -378,7 +379,7 @@ package trg_tests_slip_pkg;
       set_bps(16, 1'b0, 16, 1'b0);
       trg_channel_set_noise(channel, 200.0);
       trg_channel_set_phase(channel, 0.0, 0.0, -PI / 8);
-      next_step = spacing / 2;
+      next_step = spacing + spacing / 2;
       note_mode();
       start_modes(lock_value, floor_value);
       while (stream.words < scale) begin
