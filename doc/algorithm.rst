@@ -664,7 +664,7 @@ reference, and e is what remains between them, in pi/64 steps::
     e(n) = (x mod 32) - 16
 
 Angle. A payload symbol of a segment with a reference whose residual lies
-beyond pi/8 (|e(n)| > 8) is derotated by the reference instead of the search,
+beyond 3pi/32 (|e(n)| > 6) is derotated by the reference instead of the search,
 with index a'(n) = (r + 16) mod 32 and quadrant q'(n) = ((r + 16) mod 128) >>
 5. Every other symbol is derotated with a(n) and q(n). At low SNR block and
 per-polarization averaging can leave the search near pi/4 from the carrier

@@ -60,11 +60,14 @@ package trg_slip_pkg;
     return reference[REF_W-1-:2] + 2'd1 - 2'(reference[4:0] < idx);
   endfunction
 
-  // the search angle lies more than pi/8 from the reference
+  // the search angle, turned by the nearest quadrant, lies more than FAR_STEPS pi/64 steps from
+  // the reference
+  localparam int FAR_STEPS = 6;
+
   function automatic logic distant(logic [4:0] reference, logic [4:0] idx);
     logic [4:0] diff;
     diff = reference - idx;
-    return (diff < 5'd8) || (diff > 5'd24);
+    return (diff < 5'(16 - FAR_STEPS)) || (diff > 5'(16 + FAR_STEPS));
   endfunction
 
 endpackage

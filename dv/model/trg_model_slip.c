@@ -6,6 +6,7 @@
 
 #define HALF_QUARTER 512
 #define SPLIT 768
+#define FAR_STEPS 6
 
 static int64_t word_of(const struct trg_core *core, int64_t g)
 {
@@ -221,12 +222,12 @@ int trg_slip_word(struct trg_core *core, int64_t index)
             sym->quad[p] = quads[i][p];
             sym->turned[p] = 0;
 
-            /* a payload symbol whose search angle lies more than pi/8 from the
-             * reference is derotated by the reference */
+            /* a payload symbol whose search angle lies more than 3pi/32 from
+             * the reference is derotated by the reference */
             int r = refs[i][p];
             if (!sym->pilot && r >= 0) {
                 int residual = ((r - (sym->fine[p] - 16) + 16) & 31) - 16;
-                if (residual > 8 || residual < -8) {
+                if (residual > FAR_STEPS || residual < -FAR_STEPS) {
                     sym->turned[p] = 1;
                     sym->turn_idx[p] = (r + 16) & 31;
                     sym->turn_quad[p] = ((r + 16) & 127) >> 5;
