@@ -99,7 +99,7 @@ module trg_slip_quad
   end
 
   // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
-  // search angle lies more than pi/8 from the reference is turned to the reference itself, which
+  // search angle lies more than 3pi/32 from the reference is turned to the reference itself, which
   // leaves its offset on the nearest quadrant.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
