@@ -278,7 +278,7 @@ moves I.
 
 Word 0 after a datapath reset is a reinitialization word. A reinitialization
 decided by the lock state machine after word n makes word n + K_LOCK one,
-with K_LOCK = LATENCY + 16 words (46 at LANES = 256). No other word is one,
+with K_LOCK = LATENCY + 16 words (48 at LANES = 256). No other word is one,
 so a LOOP_INIT committed with ENABLE set takes effect only at the next
 reinitialization word or when ENABLE is cleared. The increment of word m
 is inc(m) = L(m - K_FO) for m >= K_FO and 0 for m < K_FO, with K_FO = 24, so

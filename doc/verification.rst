@@ -461,7 +461,7 @@ waived, and the run fails when more are.
        stays between 0 and K_LOCK + 1 across the wrap of the word numbers.
        Neither the late test nor the store window changes as long as
        K_LOCK + 1 is less than PENDING. PENDING exceeds K_LOCK by at least
-       4 at every lane count (60 and 64 at LANES = 32). The proof fails
+       2 at every lane count (62 and 64 at LANES = 32). The proof fails
        when the harness allows a lag of K_LOCK + 1.
        ``make mutants MUTANT_ROWS=M15`` took 33 s on 8 shared cores, and
        the seven proofs take about 30 s of one core.
