@@ -383,7 +383,8 @@ package trg_tests_slip_pkg;
       note_mode();
       start_modes(lock_value, floor_value);
       while (stream.words < scale) begin
-        while (word_of(next_step) <= stream.words + 3) begin
+        // a step needs the pilot after it, so none falls in the last segment
+        while (word_of(next_step) <= stream.words + 3 && next_step + spacing / 2 < scale * lanes) begin
           trg_channel_set_step(channel, next_step, steps % 2 ? -PI / 4 : PI / 4);
           steps++;
           next_step += 2 * spacing;
