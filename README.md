@@ -36,8 +36,10 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
   64 symbols, joint or per polarization, on an 8-bit copy of the symbol.
 - Pilot-resolved cycle-slip correction in blind mode. Every symbol takes the
   quarter turn nearest to the mean phase of the pilots of its segment, a
-  pilot far from both neighbours is left out, and pilots more than 3pi/8
-  apart split their segment at its largest step.
+  pilot far from both of its judges is left out, and pilots more than 3pi/8
+  apart split their segment at its largest step. A payload symbol whose
+  search angle lies more than 3pi/32 from that reference is derotated by
+  the reference.
 - Per-word lock and slip flags, and a loss-of-lock and reacquisition state
   machine on the pilot and error power of each lock window. Both powers are
   readable as a pilot-based SNR estimate.
