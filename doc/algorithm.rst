@@ -664,11 +664,19 @@ reference, and e is what remains between them, in pi/64 steps::
     e(n) = (x mod 32) - 16
 
 Angle. A payload symbol of a segment with a reference whose residual lies
-beyond 3pi/32 (|e(n)| > 6) is derotated by the reference instead of the search,
-with index a'(n) = (r + 16) mod 32 and quadrant q'(n) = ((r + 16) mod 128) >>
-5. Every other symbol is derotated with a(n) and q(n). At low SNR block and
+beyond 3pi/32 (|e(n)| > 6) moves three quarters of the way from the search
+to the reference, and is derotated with index a'(n) and quadrant q'(n)::
+
+    m     = (3 * |e(n)|) >> 2, with the sign of e(n)
+    t     = (a(n) + 32 * q(n) + m) mod 128
+    a'(n) = t mod 32,  q'(n) = t >> 5
+
+Every other symbol is derotated with a(n) and q(n). At low SNR block and
 per-polarization averaging can leave the search near pi/4 from the carrier
-over several segments, where no quarter turn of it is right.
+over several segments, where no quarter turn of it is right. The quarter
+left to the search limits the error on symbols that the search has right
+where a fixed phase lies between the polarizations, which the joint
+reference of polarization averaging does not follow.
 
 The mean of the two pilots keeps a carrier step of up to 3pi/8 inside the
 segment right on both sides of the step. A larger difference is taken as a

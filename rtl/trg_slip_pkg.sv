@@ -70,4 +70,20 @@ package trg_slip_pkg;
     return (diff < 5'(16 - FAR_STEPS)) || (diff > 5'(16 + FAR_STEPS));
   endfunction
 
+  // fine index moved three quarters of the way towards the reference, below the quarter turns
+  // that the move crosses (-1, 0 or +1)
+  function automatic logic [6:0] toward(logic [4:0] reference, logic [4:0] idx);
+    logic        [4:0] diff;
+    logic signed [5:0] residual;
+    logic        [4:0] magnitude;
+    logic        [6:0] pull;
+    logic signed [6:0] moved;
+    diff = reference - idx;
+    residual = $signed({1'b0, diff}) - 6'sd16;
+    magnitude = (residual < 0) ? 5'(-residual) : 5'(residual);
+    pull = (7'(magnitude) * 7'd3) >> 2;
+    moved = (residual < 0) ? $signed({2'b0, idx}) - $signed(pull) : $signed({2'b0, idx}) + $signed(pull);
+    return moved;
+  endfunction
+
 endpackage

@@ -51,6 +51,7 @@ module trg_slip_quad
   logic [GROUP-1:0][      1:0] offset;
   logic [GROUP-1:0][      1:0] quad_next;
   logic [GROUP-1:0][REF_W-1:0] reference;
+  logic [GROUP-1:0][      6:0] moved;
   logic [GROUP-1:0]            turn;
   logic [GROUP-1:0][IDX_W-1:0] idx_next;
 
@@ -99,8 +100,8 @@ module trg_slip_quad
   end
 
   // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
-  // search angle lies more than 3pi/32 from the reference is turned to the reference itself, which
-  // leaves its offset on the nearest quadrant.
+  // search angle lies more than 3pi/32 from the reference is moved three quarters of the way to
+  // it, which leaves its offset on the nearest quadrant.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       offset[lane] = none[lane] ? 2'd0 : (late[lane] ? near_late[lane] : near_early[lane]) -
@@ -108,9 +109,10 @@ module trg_slip_quad
       reference[lane] = late[lane] ? ref_late[lane] : ref_early[lane];
       turn[lane] = blind & payload_held[lane] & ~none[lane] &
           (late[lane] ? far_late[lane] : far_early[lane]);
+      moved[lane] = toward(reference[lane][4:0], idx_held[lane]);
       if (turn[lane]) begin
-        quad_next[lane] = reference[lane][REF_W-1-:2] + 2'(reference[lane][4]);
-        idx_next[lane]  = {~reference[lane][4], reference[lane][3:0]};
+        quad_next[lane] = (late[lane] ? near_late[lane] : near_early[lane]) + moved[lane][6:5];
+        idx_next[lane]  = moved[lane][4:0];
       end else begin
         quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
         idx_next[lane]  = idx_held[lane];

@@ -223,14 +223,16 @@ int trg_slip_word(struct trg_core *core, int64_t index)
             sym->turned[p] = 0;
 
             /* a payload symbol whose search angle lies more than 3pi/32 from
-             * the reference is derotated by the reference */
+             * the reference moves three quarters of the way to it */
             int r = refs[i][p];
             if (!sym->pilot && r >= 0) {
                 int residual = ((r - (sym->fine[p] - 16) + 16) & 31) - 16;
                 if (residual > FAR_STEPS || residual < -FAR_STEPS) {
                     sym->turned[p] = 1;
-                    sym->turn_idx[p] = (r + 16) & 31;
-                    sym->turn_quad[p] = ((r + 16) & 127) >> 5;
+                    int pull = residual < 0 ? -((-3 * residual) >> 2) : (3 * residual) >> 2;
+                    int angle = (sym->fine[p] + 32 * sym->quad[p] + pull) & 127;
+                    sym->turn_idx[p] = angle & 31;
+                    sym->turn_quad[p] = angle >> 5;
                 }
             }
             int offset = (sym->quad[p] - sym->u[p]) & 3;

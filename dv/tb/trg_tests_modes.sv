@@ -385,11 +385,16 @@ package trg_tests_modes_pkg;
       ber = trg_channel_errors(channel, 1) / trg_channel_bits(channel, 1);
       if (trg_channel_bits(channel, 1) == 0) fail("no payload bit was counted");
       if (ber > 2e-2) fail($sformatf("BER %0.3e over the sweeps", ber));
+      // in blind mode slip correction may move a symbol off the test angles, so every test angle
+      // must be used there, and exactly the test angles after the pilot stage
       for (int count = 8; count <= 16; count += 8) begin
+        bit [31:0] used;
         group = (est_mode == EST_BLIND ? 2 : 0) + (count == 16 ? 1 : 0);
-        notes.push_back($sformatf("%0d phases: rotation indices %h, test angles %h", count,
-                                  monitor.seen.rotation[group], test_angles(count)));
-        if (monitor.seen.rotation[group] != test_angles(count))
+        used = monitor.seen.rotation[group];
+        notes.push_back($sformatf("%0d phases: rotation indices %h, test angles %h", count, used,
+                                  test_angles(count)));
+        if (est_mode == EST_BLIND) used &= test_angles(count);
+        if (used != test_angles(count))
           fail($sformatf("%0d phases: rotation indices %h used, test angles %h", count,
                          monitor.seen.rotation[group], test_angles(count)));
       end
