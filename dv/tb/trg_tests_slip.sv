@@ -485,9 +485,6 @@ package trg_tests_slip_pkg;
       check_right(pilot + 7, pilot + 127, "payload after the pilot");
     endtask
 
-    // DP-16QAM at 8 dB and 1 MHz, blind, 16 phases, joint sliding window of
-    // 16, S = 32, no gaps. No segment between two pilots may keep the quarter
-    // turn of the segment before it. SUPERFRAME counts words like WORDS.
     // the same segment turns as the channel counts them, taken from the
     // output as it leaves, to name the pilots that a turn outlived
     function void locate_outlived(ref longint pilot, ref int previous[2], input bit final_check);
@@ -504,6 +501,9 @@ package trg_tests_slip_pkg;
       end
     endfunction
 
+    // DP-16QAM at 8 dB and 1 MHz, blind, 16 phases, joint sliding window of
+    // 16, S = 32, no gaps. No segment between two pilots may keep the quarter
+    // turn of the segment before it. SUPERFRAME counts words like WORDS.
     task test_slip_outlived();
       int superframe;
       longint pilot;
@@ -621,8 +621,8 @@ package trg_tests_slip_pkg;
     endtask
 
     // payload from the restart word up to pilot j + 2 of each case, once its
-    // last word is out; counts are checked, missing, turned before pilot j,
-    // turned up to pilot j + 1 and turned up to pilot j + 2
+    // last word is out, counted as checked, not received, and turned before
+    // pilot j, up to pilot j + 1 and up to pilot j + 2
     function void check_restarts(ref longint restarts[$], input bit final_check, ref longint counts[5]);
       longint first;
       longint pilot;
