@@ -167,6 +167,10 @@ run of the `make test` lists named below is in that list.
   and do not fail on them.
 - The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
   model has not been rebuilt since the current slip rule.
+- `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
+  a wrong first pilot of a restart segment, because at S = 128 the third
+  pilot of the segment lies beyond the look-ahead of slip correction from
+  those symbols, so the first pilot keeps one judge only and stays in use.
 - `false_slips16_16qam8_blind` (LANES = 16) turns 48 payload segments where
   the test allows 35.8, because a turned pilot often leaves the segment
   beside it without a usable pilot, which then falls back to the unwrap
