@@ -663,20 +663,24 @@ reference, and e is what remains between them, in pi/64 steps::
     q(n) = x >> 5
     e(n) = (x mod 32) - 16
 
-Angle. A payload symbol of a segment with a reference whose residual lies
-beyond 3pi/32 (|e(n)| > 6) moves three quarters of the way from the search
-to the reference, and is derotated with index a'(n) and quadrant q'(n)::
+Angle. A payload symbol of a segment with a reference is far from it when
+its residual lies beyond 3pi/32 (|e(n)| > 6). With polarization averaging on
+and a reference on both polarizations of the lane, it is far only when
+moreover the residuals e_X and e_Y of the lane differ by more than 10 or
+add up to more than 10 in magnitude. A far symbol moves seven eighths of the
+way from the search to the reference and is derotated with index a'(n) and
+quadrant q'(n)::
 
-    m     = (3 * |e(n)|) >> 2, with the sign of e(n)
+    m     = (7 * |e(n)|) >> 3, with the sign of e(n)
     t     = (a(n) + 32 * q(n) + m) mod 128
     a'(n) = t mod 32,  q'(n) = t >> 5
 
 Every other symbol is derotated with a(n) and q(n). At low SNR block and
 per-polarization averaging can leave the search near pi/4 from the carrier
-over several segments, where no quarter turn of it is right. The quarter
-left to the search limits the error on symbols that the search has right
-where a fixed phase lies between the polarizations, which the joint
-reference of polarization averaging does not follow.
+over several segments, where no quarter turn of it is right. A fixed phase
+between the polarizations, which the joint reference does not follow, moves
+e_X and e_Y apart by equal amounts and leaves their sum near zero, so up to
+a difference of 10 steps (about pi/4) it moves no symbol.
 
 The mean of the two pilots keeps a carrier step of up to 3pi/8 inside the
 segment right on both sides of the step. A larger difference is taken as a

@@ -180,10 +180,11 @@ The following rules add to or refine the block outline above.
        usable pilot takes an outer one. Pilots more than 3pi/8 apart are
        taken as a carrier step and split their segment at its largest
        fine-angle step. A payload symbol whose fine angle lies more than
-       3pi/32 from the reference after its quarter turn moves three quarters
+       3pi/32 from the reference after its quarter turn moves seven eighths
        of the way to the reference, because BPS at low SNR can settle near
        pi/4 from the carrier for a whole block, where no quarter turn is
-       right. No slip is
+       right. Under joint references the two polarizations of the lane must
+       also disagree, so that a fixed phase between them moves no symbol. No slip is
        searched for. A slip is counted where the offset between quadrant and
        unwrap changes at a pilot.
    * - Pilot phases

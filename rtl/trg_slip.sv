@@ -28,6 +28,7 @@ module trg_slip
     logic                            restart;
     logic                            cut;
     logic                            blind;
+    logic                            joint;
     logic [LANES-1:0]                pilot;
     logic [1:0][NSLOT-1:0][PH_W-1:0] phase;
     logic [1:0][NSLOT-1:0]           pass;
@@ -43,6 +44,7 @@ module trg_slip
     logic                             restart;
     logic                             cut;
     logic                             blind;
+    logic                             joint;
     logic [NPILOT_W-1:0]              npilot;
     logic [1:0][NSLOT-1:0][PH_W-1:0]  phase;
     logic [1:0][NSLOT-1:0]            pass;
@@ -146,6 +148,7 @@ module trg_slip
           restart: word.restart,
           cut: word.cut_after,
           blind: blind_in,
+          joint: word.cfg.pol_avg,
           pilot: word.pilot,
           phase: phase_in,
           pass: pass_in,
@@ -282,6 +285,7 @@ module trg_slip
           restart: head.restart,
           cut: head.cut,
           blind: head.blind,
+          joint: head.joint,
           npilot: head.npilot,
           phase: head.phase,
           pass: head.pass,
@@ -532,6 +536,9 @@ module trg_slip
   part_t [         1:0][  NGROUP-1:0]                 here;
   part_t [         1:0][  NGROUP-1:0]                 past;
   logic                                               blind_count;
+  logic                                               joint_count;
+  logic  [         1:0][   LANES-1:0][5:0]            residual;
+  logic  [         1:0][   LANES-1:0]                 aimed;
   logic                                               restart_count;
   logic                                               cut_count;
   logic                                               lead_count;
@@ -551,6 +558,7 @@ module trg_slip
     here          <= here_in;
     past          <= past_in;
     blind_count   <= window[0].blind;
+    joint_count   <= window[0].joint;
     restart_count <= window[0].restart;
     cut_count     <= window[0].cut;
     lead_count    <= window[0].npilot == '0;
@@ -618,6 +626,7 @@ module trg_slip
           .none_here  (none_here[pol][group]),
           .none_next  (none_next[pol][group]),
           .blind      (blind_count),
+          .joint      (joint_count),
           .opening    (opening[group]),
           .open_here  (here[pol][group].open),
           .open_past  (past[pol][group].open),
@@ -625,6 +634,10 @@ module trg_slip
           .rise       (rise[pol]),
           .after      (after_hold[pol][group*GROUP+:GROUP]),
           .turn_sum   (turn_hold[pol][group*GROUP+:GROUP]),
+          .residual_other(residual[1-pol][group*GROUP+:GROUP]),
+          .aimed_other(aimed[1-pol][group*GROUP+:GROUP]),
+          .residual   (residual[pol][group*GROUP+:GROUP]),
+          .aimed      (aimed[pol][group*GROUP+:GROUP]),
           .quad       (quad.quad[pol][group*GROUP+:GROUP]),
           .idx_out    (quad.idx[pol][group*GROUP+:GROUP]),
           .bins_here  (bins_here[pol][group]),

@@ -60,30 +60,30 @@ package trg_slip_pkg;
     return reference[REF_W-1-:2] + 2'd1 - 2'(reference[4:0] < idx);
   endfunction
 
-  // the search angle, turned by the nearest quadrant, lies more than FAR_STEPS pi/64 steps from
-  // the reference
+  // pi/64 steps beyond which the search angle, turned by the nearest quadrant, is far from the
+  // reference, and beyond which the two polarizations of a lane disagree under joint references
   localparam int FAR_STEPS = 6;
+  localparam int PAIR_STEPS = 10;
 
-  function automatic logic distant(logic [4:0] reference, logic [4:0] idx);
+  // search angle turned by the nearest quadrant, less the reference, in -16 to 15 steps
+  function automatic logic signed [5:0] residual_of(logic [4:0] reference, logic [4:0] idx);
     logic [4:0] diff;
     diff = reference - idx;
-    return (diff < 5'(16 - FAR_STEPS)) || (diff > 5'(16 + FAR_STEPS));
+    return $signed({1'b0, diff}) - 6'sd16;
   endfunction
 
-  // fine index moved three quarters of the way towards the reference, below the quarter turns
+  function automatic logic outside(logic signed [6:0] value, logic signed [6:0] limit);
+    return (value > limit) || (value < -limit);
+  endfunction
+
+  // fine index moved seven eighths of the way towards the reference, below the quarter turns
   // that the move crosses (-1, 0 or +1)
-  function automatic logic [6:0] toward(logic [4:0] reference, logic [4:0] idx);
-    logic        [4:0] diff;
-    logic signed [5:0] residual;
-    logic        [4:0] magnitude;
-    logic        [6:0] pull;
-    logic signed [6:0] moved;
-    diff = reference - idx;
-    residual = $signed({1'b0, diff}) - 6'sd16;
+  function automatic logic [6:0] toward(logic [4:0] idx, logic signed [5:0] residual);
+    logic [4:0] magnitude;
+    logic [6:0] pull;
     magnitude = (residual < 0) ? 5'(-residual) : 5'(residual);
-    pull = (7'(magnitude) * 7'd3) >> 2;
-    moved = (residual < 0) ? $signed({2'b0, idx}) - $signed(pull) : $signed({2'b0, idx}) + $signed(pull);
-    return moved;
+    pull = (7'(magnitude) * 7'd7) >> 3;
+    return (residual < 0) ? 7'({2'b0, idx}) - 7'(pull) : 7'({2'b0, idx}) + 7'(pull);
   endfunction
 
 endpackage

@@ -17,6 +17,7 @@ module trg_slip_quad
     input  logic                        none_here,
     input  logic                        none_next,
     input  logic                        blind,
+    input  logic                        joint,
     input  logic                        opening,
     input  logic                        open_here,
     input  logic                        open_past,
@@ -24,6 +25,10 @@ module trg_slip_quad
     input  logic                        rise,
     input  logic [GROUP-1:0]            after,
     input  logic [GROUP-1:0][      1:0] turn_sum,
+    input  logic [GROUP-1:0][      5:0] residual_other,
+    input  logic [GROUP-1:0]            aimed_other,
+    output logic [GROUP-1:0][      5:0] residual,
+    output logic [GROUP-1:0]            aimed,
     output logic [GROUP-1:0][      1:0] quad,
     output logic [GROUP-1:0][IDX_W-1:0] idx_out,
     output logic [      3:0][BIN_W-1:0] bins_here,
@@ -42,15 +47,13 @@ module trg_slip_quad
   logic [GROUP-1:0][      1:0] near_late;
   logic [GROUP-1:0][REF_W-1:0] ref_early;
   logic [GROUP-1:0][REF_W-1:0] ref_late;
-  logic [GROUP-1:0]            far_early;
-  logic [GROUP-1:0]            far_late;
+  logic [GROUP-1:0]            far;
   logic [GROUP-1:0]            payload_held;
   logic [GROUP-1:0]            none;
   logic [GROUP-1:0]            past_held;
   logic [GROUP-1:0]            late;
   logic [GROUP-1:0][      1:0] offset;
   logic [GROUP-1:0][      1:0] quad_next;
-  logic [GROUP-1:0][REF_W-1:0] reference;
   logic [GROUP-1:0][      6:0] moved;
   logic [GROUP-1:0]            turn;
   logic [GROUP-1:0][IDX_W-1:0] idx_next;
@@ -83,8 +86,6 @@ module trg_slip_quad
       ref_late[lane] = past_held[lane] ? second_next_held : second_here_held;
       near_early[lane] = nearest(ref_early[lane], idx_held[lane]);
       near_late[lane] = nearest(ref_late[lane], idx_held[lane]);
-      far_early[lane] = distant(ref_early[lane][4:0], idx_held[lane]);
-      far_late[lane] = distant(ref_late[lane][4:0], idx_held[lane]);
       none[lane] = past_held[lane] ? none_next_held : none_here_held;
     end
   end
@@ -100,16 +101,31 @@ module trg_slip_quad
   end
 
   // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
-  // search angle lies more than 3pi/32 from the reference is moved three quarters of the way to
-  // it, which leaves its offset on the nearest quadrant.
+  // search angle lies more than FAR_STEPS from the reference moves seven eighths of the way to
+  // it, which leaves its offset on the nearest quadrant. Under joint references a fixed phase
+  // between the polarizations moves their residuals apart by equal amounts, so a lane whose
+  // polarizations agree in sum and difference keeps its search angle.
+  // the residuals go to the other polarization, so they leave a block of their own
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
+      residual[lane] =
+          residual_of(late[lane] ? ref_late[lane][4:0] : ref_early[lane][4:0], idx_held[lane]);
+      aimed[lane] = blind & payload_held[lane] & ~none[lane];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      logic signed [5:0] own;
+      logic signed [5:0] other;
       offset[lane] = none[lane] ? 2'd0 : (late[lane] ? near_late[lane] : near_early[lane]) -
           turn_sum[lane];
-      reference[lane] = late[lane] ? ref_late[lane] : ref_early[lane];
-      turn[lane] = blind & payload_held[lane] & ~none[lane] &
-          (late[lane] ? far_late[lane] : far_early[lane]);
-      moved[lane] = toward(reference[lane][4:0], idx_held[lane]);
+      own = $signed(residual[lane]);
+      other = $signed(residual_other[lane]);
+      far[lane] = outside(7'(own), 7'(FAR_STEPS)) & (~(joint & aimed_other[lane]) |
+          outside(7'(own) + 7'(other), 7'(PAIR_STEPS)) | outside(7'(own) - 7'(other), 7'(PAIR_STEPS)));
+      turn[lane] = aimed[lane] & far[lane];
+      moved[lane] = toward(idx_held[lane], own);
       if (turn[lane]) begin
         quad_next[lane] = (late[lane] ? near_late[lane] : near_early[lane]) + moved[lane][6:5];
         idx_next[lane]  = moved[lane][4:0];

@@ -7,6 +7,7 @@
 #define HALF_QUARTER 512
 #define SPLIT 768
 #define FAR_STEPS 6
+#define PAIR_STEPS 10
 
 static int64_t word_of(const struct trg_core *core, int64_t g)
 {
@@ -178,6 +179,13 @@ static int quadrant(const struct trg_core *core, int64_t w, int64_t g, int p, in
     return q;
 }
 
+/* search angle turned by the nearest quadrant, less the reference, in pi/64
+ * steps from -16 to 15 */
+static int residual_of(int reference, int fine)
+{
+    return ((reference - (fine - 16) + 16) & 31) - 16;
+}
+
 /* quadrant of a pilot symbol from its own word, for the lock stage */
 int trg_slip_pilot(const struct trg_core *core, int64_t g, int p)
 {
@@ -223,14 +231,22 @@ int trg_slip_word(struct trg_core *core, int64_t index)
             sym->turned[p] = 0;
 
             /* a payload symbol whose search angle lies more than 3pi/32 from
-             * the reference moves three quarters of the way to it */
-            int r = refs[i][p];
-            if (!sym->pilot && r >= 0) {
-                int residual = ((r - (sym->fine[p] - 16) + 16) & 31) - 16;
-                if (residual > FAR_STEPS || residual < -FAR_STEPS) {
-                    sym->turned[p] = 1;
-                    int pull = residual < 0 ? -((-3 * residual) >> 2) : (3 * residual) >> 2;
+             * the reference moves seven eighths of the way to it, unless under
+             * joint references both polarizations agree in sum and difference,
+             * as a fixed phase between them leaves them */
+            if (!sym->pilot && refs[i][p] >= 0) {
+                int own = residual_of(refs[i][p], sym->fine[p]);
+                int far = own > FAR_STEPS || own < -FAR_STEPS;
+                if (cfg->pol_avg && refs[i][1 - p] >= 0) {
+                    int other = residual_of(refs[i][1 - p], sym->fine[1 - p]);
+                    int sum = own + other, difference = own - other;
+                    far = far && (sum > PAIR_STEPS || sum < -PAIR_STEPS ||
+                                  difference > PAIR_STEPS || difference < -PAIR_STEPS);
+                }
+                if (far) {
+                    int pull = own < 0 ? -((-7 * own) >> 3) : (7 * own) >> 3;
                     int angle = (sym->fine[p] + 32 * sym->quad[p] + pull) & 127;
+                    sym->turned[p] = 1;
                     sym->turn_idx[p] = angle & 31;
                     sym->turn_quad[p] = angle >> 5;
                 }

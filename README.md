@@ -38,8 +38,8 @@ APB4 ◄──► trg_csr: registers, commit, counters, lock state machine
   quarter turn nearest to the mean phase of the pilots of its segment, a
   pilot far from both of its judges is left out, and pilots more than 3pi/8
   apart split their segment at its largest step. A payload symbol whose
-  search angle lies more than 3pi/32 from that reference moves three
-  quarters of the way to it.
+  search angle lies more than 3pi/32 from that reference moves seven
+  eighths of the way to it.
 - Per-word lock and slip flags, and a loss-of-lock and reacquisition state
   machine on the pilot and error power of each lock window. Both powers are
   readable as a pilot-based SNR estimate.
