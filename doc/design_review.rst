@@ -38,8 +38,9 @@ Architecture review
      - ``gaps`` (random, periodic and long gaps, traffic stopped and
        restarted), the latency and order checks of the scoreboard in every
        test, and the ``delay`` and ``stream`` proofs of ``make formal``.
-     - Pass. ``gaps`` passes, every run at LANES = 16 keeps 62 clocks,
-       and both proofs pass at LANES = 4. 30 clocks at LANES = 256.
+     - Pass. ``gaps`` passes, every run at LANES = 16 keeps 64 clocks,
+       and both proofs pass at LANES = 4. The LANES = 256 model of this
+       RTL (32 clocks) has not run (known issue).
    * - 2
      - BPS at about 800 cells per lane and test phase did not fit the layout
        machine, and flat synthesis took hours.
@@ -61,7 +62,7 @@ Architecture review
        symbols. In pilot and BPS mode every declared slip was false.
      - critical
      - The quadrant of every symbol follows the reference of its segment,
-       and a pilot more than pi/4 from both neighbours is left out. A pilot
+       and a pilot more than pi/4 from both of its judges is left out. A pilot
        below the floor gives no phase. Slip correction runs in blind mode
        only, where a quadrant ambiguity exists.
      - ``false_slips_*`` and their twins ``false_slips16_*``: lone pilots
@@ -70,9 +71,10 @@ Architecture review
        pilots in one block (``+STRICT``). In blind mode the turned segments
        may not exceed what chance pairs of wrong pilots explain. The
        ``slip_lone_*`` runs: a lone turned pilot before a carrier step of
-       0.45 rad at 26 dB, checked per payload symbol.
-     - Pass at LANES = 16 and 4 except ``false_slips16_16qam8_blind`` (48
-       turned segments against 35.8 allowed), a known issue.
+       0.45 rad at 26 dB, checked per payload symbol. The
+       ``slip_first_pilot`` runs: the first pilot of a restart segment
+       turned, checked per payload symbol up to the third pilot.
+     - Pass at LANES = 16 and 4.
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -128,11 +130,12 @@ Architecture review
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
      - Unwrap and slope error leave the payload path, BPS sums in
-       carry-save trees, and the pipeline takes 30 clocks.
+       carry-save trees, and the pipeline takes 32 clocks.
      - The latency check of every test, and the slack of ``make synth`` at
        the slow corner before placement, LANES = 256.
-     - Latency passes at LANES = 16 (62 clocks) and at LANES = 256 (30
-       clocks). Slack is positive in every unit and in each group module of
+     - Latency passes at LANES = 16 (64 clocks) and LANES = 4 (172
+       clocks). The LANES = 256 model of this RTL (32 clocks) has not run
+       (known issue). Slack is positive in every unit and in each group module of
        trg_bps (physical design chapter). The whole trg_bps is not timed
        (known issue).
    * - 9

@@ -167,27 +167,25 @@ run of the `make test` lists named below is in that list.
   or a carrier step placed at another step can turn two segments in a row
   (Limits of slip correction). The `slip_count` runs report these counts
   and do not fail on them.
-- The four `slip_outlived256_8db` runs are listed at LANES = 256, where the
-  model has not been rebuilt since the current slip rule.
+- The four `slip_outlived256_8db` runs are listed at LANES = 256, because
+  no LANES = 256 model of this RTL has been built and run.
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
   a wrong first pilot of a restart segment, because at S = 128 the third
   pilot of the segment lies beyond the look-ahead of slip correction from
   those symbols, so the first pilot keeps one judge only and stays in use.
-- `false_slips16_16qam8_blind` (LANES = 16) turns 48 payload segments where
-  the test allows 35.8, because a turned pilot often leaves the segment
-  beside it without a usable pilot, which then falls back to the unwrap
-  with offset 0, or stays in use itself (half and a fifth of the cases in
-  eight seeds of the model).
-- The layout of trg_slip and `make gate` have not been repeated on the
-  current slip rule, because the layouts of the other changed units took
-  the machine first.
+- The layouts of trg_slip and trg_comp and `make gate` have not been
+  repeated on this RTL, which changed both units, because the machine runs
+  one full-size job at a time and the LANES = 256 synthesis of both units
+  and a LANES = 256 model build took it first.
 - The interface chapter's outcome for an LFSR_TAPS write that breaks the
   APB4 protocol is not modelled or tested, because the model and the
   testbench keep to the protocol.
-- The blind-mode figures at LANES = 256 (RSNR cost, quantization loss and
-  AWGN penalties) were measured before the current slip rule, because the
-  LANES = 256 model has not been rebuilt since, so the slip counts are given
-  at LANES = 16.
+- Every figure at LANES = 256 from `make test DV_LANES=256` and
+  `make perf PERF_LANES=256` (latency, bit-true runs, RSNR cost,
+  quantization loss, AWGN penalties) is of the RTL before the current slip
+  correction and the latency of 32 clocks, because no LANES = 256 model of
+  this RTL has been built and run, so the slip counts are given at
+  LANES = 16.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
   path rounds the small slope error of a full word down and the integrator
