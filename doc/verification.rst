@@ -274,20 +274,19 @@ algorithm.
      - 0
    * - sliding 16, per polarization (``+JOINT=0``)
      - 938, 945
-     - 4
+     - 0
      - 0
    * - block 16, joint (``+SLIDING=0``)
      - 250, 250
-     - 4
+     - 0
      - 0
    * - block 16, per polarization (``+SLIDING=0 +JOINT=0``)
      - 460, 483
-     - 25
+     - 0
      - 0
 
-At LANES = 4 ``slip_outlived_8db`` turns no segment, and
-``slip_outlived_8db_long_sf`` turns 3 segments over 30,000 words with
-superframes of 1,024 words, none past a pilot. The slip flags mark the
+At LANES = 4 ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf`` (30,000
+words, superframes of 1,024 words) turn no segment. The slip flags mark the
 pilots at which the offset changes, so they count the quarter-turn steps of
 the search that the pilots correct.
 
