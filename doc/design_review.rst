@@ -262,15 +262,17 @@ Later architecture changes
        because the exclusion needs both neighbours, so it sets the reference
        of the segment after it up to the pilot below the floor.
      - major
-     - None. A pilot below the floor gives no phase, stated under Usable
-       pilots of slip correction.
-     - ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf`` count every
-       such turn with the others, and the ``slip_count`` runs of
-       ``make perf`` in every averaging mode.
-     - ``slip_outlived_8db`` and ``slip_outlived_8db_long_sf`` pass at
-       LANES = 16 and 4. Over 10^6 symbols at LANES = 16, six blind
-       averaging modes keep 1 to 28 segments turned past a pilot (known
-       issue).
+     - A pilot whose predecessor is not available is judged by the two
+       pilots after it (Usable pilots of slip correction). A wrong pilot
+       just before one that fails the floor is still not left out, and a
+       segment without a usable pilot takes an outer one.
+     - ``slip_outlived_8db``, ``slip_outlived_8db_long_sf`` and the six
+       ``slip_outlived`` mode runs count every such turn with the others,
+       and so do the ``slip_count`` runs of ``make perf`` in every
+       averaging mode.
+     - The ``slip_outlived`` runs pass at LANES = 16 and 4. Over 10^6
+       symbols at LANES = 16 no mode keeps a segment turned past a
+       pilot.
    * - 6
      - A word accepted at t and rst_n at t + 1 had two outcomes for FREQ.
      - minor

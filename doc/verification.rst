@@ -291,35 +291,10 @@ pilots at which the offset changes, so they count the quarter-turn steps of
 the search that the pilots correct.
 
 Over 10^6 symbols at LANES = 16 the ``slip_count`` runs of ``make perf``
-(``make perf PERF_LANES=16 PERF_SELECT=slips``) keep turned segments past a
-pilot in six blind modes:
-
-.. list-table:: Blind modes with segments past a pilot, ``make perf PERF_LANES=16 PERF_SELECT=slips``
-   :header-rows: 1
-
-   * - Averaging
-     - Turned segments
-     - Outlived a pilot
-   * - block 32, joint
-     - 162
-     - 1
-   * - block 32, per polarization
-     - 472
-     - 5
-   * - block 64, joint
-     - 27
-     - 2
-   * - block 64, per polarization
-     - 173
-     - 28
-   * - sliding 16, per polarization
-     - 19
-     - 1
-   * - sliding 64, per polarization
-     - 26
-     - 1
-
-The other six blind modes and every pilot and BPS mode keep none.
+(``make perf PERF_LANES=16 PERF_SELECT=slips``) keep no turned segment past
+a pilot in any mode. The blind modes turn 0 or 1 segment each (block 16,
+block 32 and sliding 16 and 64 per polarization turn one), and the pilot and
+BPS modes 0 to 5, which are single segments between right pilots.
 
 Model at LANES = 64
 ~~~~~~~~~~~~~~~~~~~

@@ -114,7 +114,7 @@ square QAM.
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256) | `make perf PERF_LANES=256` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 4 to 472 turned segments of which 0 to 28 outlived a pilot, LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=slips` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=slips` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +225, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
@@ -159,14 +159,6 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- At LANES = 16 six blind averaging modes miss the requirement that no slip
-  outlives the next pilot, with up to 28 of 173 turned segments kept past
-  it (block 64 per polarization, 8 dB, 1 MHz, 10^6 symbols,
-  `make perf PERF_LANES=16 PERF_SELECT=slips`, modes in the verification
-  chapter), because noise on the pilot phases, two wrong neighbouring pilots
-  or a carrier step placed at another step can turn two segments in a row
-  (Limits of slip correction). The `slip_count` runs report these counts
-  and do not fail on them.
 - The four `slip_outlived256_8db` runs are listed at LANES = 256, because
   no LANES = 256 model of this RTL has been built and run.
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
