@@ -263,9 +263,10 @@ Synthesis results at LANES = 256
 Each row names the command that measured it, run from a clean build folder
 with the default ``SYN_FLOW_ARGS``. Slack is the worst setup slack at the slow
 corner before placement. Wall time is that of the synthesis and the timing
-step together, and peak memory the larger of the two. The trg_interp and
-trg_comp rows ran with ``SYN_CORES=6`` beside other work, trg_pilot_est and
-trg_slip with ``SYN_CORES=2`` beside layouts and simulations, trg_fo_track
+step together, and peak memory the larger of the two. The trg_interp row
+ran with ``SYN_CORES=6`` beside other work, trg_comp and trg_slip with
+``SYN_CORES=4`` beside simulations, trg_pilot_est with ``SYN_CORES=2``
+beside layouts and simulations, trg_fo_track
 with ``SYN_CORES=6`` beside the gate-level run, and trg_ingress and trg_csr
 with ``SYN_CORES=4`` in one run of ``make synth SYN_UNITS="trg_ingress
 trg_csr"``, which took 5 min 9 s. trg_pilot_est grew by its 16 pilot phase
@@ -332,12 +333,12 @@ extractions, which trg_slip reads.
      - 1,935 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
-     - 2,348,314
-     - 9,173
-     - 256,534
-     - 444.9
-     - 0:08:31
-     - 9,367 MB
+     - 2,379,640
+     - 9,295
+     - 264,834
+     - 444.7
+     - 0:09:51
+     - 9,187 MB
      - ``make synth SYN_UNITS=trg_comp``
    * - trg_csr
      - 9,061
@@ -349,7 +350,7 @@ extractions, which trg_slip reads.
      - ``make synth SYN_UNITS=trg_csr``
 
 Every unit is synthesized and timed on its own, so the command of a row
-gives the same figures. trg_comp meets the clock with about 4,590 cells per
+gives the same figures. trg_comp meets the clock with about 4,650 cells per
 lane and polarization. Total negative slack is zero in every unit. The worst
 paths are these:
 
@@ -374,9 +375,8 @@ paths are these:
      - ``span_diff_q``, the registered interval difference
      - ``phase`` of the first group, through the interpolation product
    * - trg_comp
-     - ``in_q``, a coarse symbol at the wrapper input
-     - ``prod_diff`` of the first group, through the RC - RS table and the
-       product ci (RC - RS)
+     - ``u_hold``, the coarse delay line of the first group
+     - ``prod_sin`` of that group, through the product RS (ci + cq)
    * - trg_slip
      - ``head``, a pilot flag of the word
      - ``first_next_held`` of a group, through the pilot decision and its
@@ -569,15 +569,18 @@ RS (ci + cq) and RC (cq - ci), and each product fits the 20-bit sum. The
 same Yosys check on ``trg_comp_group`` (GROUP = 16) finds 16 multipliers of
 10 x 11 bits and 32 of 11 x 11 bits, each with a 20-bit result.
 
-Only the bits that the rounding needs wait for the quadrant. For a sum
+The coarse symbols wait in a delay line for the index and quadrant that
+trg_slip delivers. The table lookup and the three products take one stage,
+and the sums, reduced to what the rounding needs, take the next. For a sum
 x = 2048 h + l, with 0 <= l < 2048, the rounded value is h when l is below
 1024 and h + 1 otherwise, and the rounded negation is -h - 1 when l is above
-1024 and -h otherwise. The hold therefore carries h (9 bits) and the two
-comparisons of l, 11 bits per component instead of 20, and the final
-rounding is a 10-bit addition.
+1024 and -h otherwise. The reduced sum therefore carries h (9 bits) and the
+two comparisons of l, 11 bits per component instead of 20, and the final
+rounding after the quadrant is a 10-bit addition.
 
 At LANES = 256 the unit is in the results table above, with its worst path
-from the wrapper input to ``prod_diff`` of the first group. At LANES = 4:
+from the coarse delay line of the first group to ``prod_sin``. At
+LANES = 4:
 
 .. list-table::
    :header-rows: 1
@@ -1069,7 +1072,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      -
      -
      - ``make pnr UNIT=trg_interp``
-   * - trg_comp
+   * - trg_comp, RTL before the current slip correction and latency
      - 4
      - 52,968
      - 90.4
@@ -1095,12 +1098,10 @@ is taken at WC and hold slack at BC and WC, on the final design.
 
 The port delays column names the reference of each run. Every unit ran
 with the constraint file of this revision. trg_csr, trg_ingress,
-trg_pilot_est and trg_fo_track ran on the RTL of this revision, and trg_comp
-on an earlier revision, and no module file, wrapper or interface that
-trg_comp reads has changed since. trg_slip ran on the RTL before the current
-slip rule,
-which takes the pilot phases from trg_pilot_est and registers more stages,
-and its layout has not been repeated.
+trg_pilot_est and trg_fo_track ran on the RTL of this revision. trg_comp ran
+on the RTL before it rotated by the index of trg_slip after the slip
+decision, and trg_slip on the RTL before the current slip correction, and
+neither layout has been repeated.
 
 trg_pilot_est, on six cores of a machine shared with simulations and
 syntheses, routed every one of its 30,878 nets with no DRC violation and met

@@ -359,7 +359,9 @@ exclusion, joint and per-polarization sums, carries across words, the
 reference of a segment, the split at its largest step and the floor). M47
 sits on the prefix AND of the trg_interp look-ahead visibility and was
 placed by hand in place of M09, whose line is gone. Its fault is the one
-that the operator list gives for its line. A row leaves the table only when
+that the operator list gives for its line. M48 to M50 were chosen by hand in
+trg_slip on the judges of a pilot, the angle rule and its test of the two
+polarizations. A row leaves the table only when
 its line is gone, which is why M05, M07, M09, M10, M33, M42, M45 and M46 are
 missing. Each row gives the
 old and new text of one line and the test that must catch it, written

@@ -106,9 +106,9 @@ square QAM.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 32 clocks on every word in every mode and through commits at LANES = 256, and 38 at LANES = 64, 64 at LANES = 16, 172 at LANES = 4 | `make perf PERF_LANES=256` (`throughput_modes`), `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 64 clocks on every word in every mode and through commits at LANES = 16 and 172 at LANES = 4. The stage functions give 32 at LANES = 256 and 38 at LANES = 64, where no model of this RTL has run | `make test`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 256 (90 runs) and LANES = 64 (88 runs) on the RTL before the current slip, commit and reset changes, and at LANES = 16 (178 runs) and LANES = 4 (117 runs) outside the known issues | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 16 (192 runs) and LANES = 4 (131 runs) outside the known issues, and at LANES = 256 (90 runs) and LANES = 64 (88 runs) on earlier RTL, before the current slip correction, latency, commit and reset changes | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 | `make perf PERF_LANES=256` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256) | `make perf PERF_LANES=256` |
@@ -117,21 +117,21 @@ square QAM.
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=slips` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +225, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +SLIPWNS, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
-| Cells at LANES = 256 | reported | trg_ingress 180,493, trg_pilot_est 286,321, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip 408,249, trg_comp 2,348,314, trg_csr 9,061 | `make synth SYN_UNITS=<unit>` |
+| Cells at LANES = 256 | reported | trg_ingress 180,493, trg_pilot_est 286,321, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip SLIPCELLS, trg_comp 2,379,640, trg_csr 9,061 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,528 (miss): group 775, window 583 and argmin 146 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
 | Layout of trg_csr | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +372.0 ps (WC), hold +28.1 ps (BC) and +54.4 ps (WC), 9,308 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_csr SYN_CORES=6` |
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +168.5 ps (WC), hold +25.3 ps (BC) and +50.9 ps (WC), 32,159 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=6` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +544.1 ps (WC), hold +19.5 ps (BC) and +47.1 ps (WC), 17,550 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +54.5 ps (WC), hold +18.9 ps (BC) and +49.1 ps (WC), 29,870 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 1 h 20 min at 12.7 GB peak on 6 cores | `make pnr UNIT=trg_ingress SYN_CORES=6` |
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip rule | `make pnr UNIT=trg_slip SYN_CORES=8` |
-| Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_comp SYN_CORES=8` |
+| Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip correction and latency | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (499 of 510), 95.5 % of branches (525 of 550) | `make coverage` |
-| Mutants of the tested units | every row killed or settled, at most two waived | 39 rows: 37 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
+| Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min 43 s on 8 cores shared with a synthesis (5.9 GB peak), of which `make test` and `make test-unit` 529 s, `make test DV_LANES=4` 80 s, `make mutants` 392 s and `make lint` 659 s. In that run the LANES = 256 lint stopped on the unused clock of a depth-zero delay line, mended in the next commit, after which `make lint` at 16 and 4 and slang at 256, 16 and 4 passed. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
-| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit and slip rules (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine, on the RTL before the current slip, commit and reset changes (the list now holds 106 runs) | `make test DV_LANES=64 DV_TESTS_16=` |
 
