@@ -595,17 +595,17 @@ LANES = 4:
      - Wall time
      - Measured by
    * - 4
-     - 60,924
-     - 15,231
-     - 11,554
-     - 430.0
+     - 59,769
+     - 14,942
+     - 11,343
+     - 472.1
      - 0.0
-     - 0:01:25
+     - 0:01:07
      - ``make synth SYN_UNITS=trg_comp SYN_LANES=4``
 
-Its worst path runs from the wrapper input (``in_q``) through the table
-lookup of RC - RS and the product ci (RC - RS) to ``prod_diff``. The run
-peaked at 536 MB with ``SYN_CORES=2``.
+Its worst path runs from the coarse delay line of the first group
+(``u_hold``) through the product RC (cq - ci) to ``prod_cos``. The run
+peaked at 512 MB with ``SYN_CORES=2``.
 
 trg_slip
 ~~~~~~~~
