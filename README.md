@@ -165,6 +165,16 @@ run of the `make test` lists named below is in that list.
   a wrong first pilot of a restart segment, because at S = 128 the third
   pilot of the segment lies beyond the look-ahead of slip correction from
   those symbols, so the first pilot keeps one judge only and stays in use.
+- At 8 dB and 1 MHz slip correction can still keep a segment turned past a
+  pilot, about once in 10^6 segments (one in 48 model runs of 20,000 words
+  at LANES = 16, block 32 per polarization, outside the test lists),
+  because noise on the pilot reference can hold a search angle near pi/4
+  from the carrier inside the 3pi/32 limit of the angle rule.
+- With polarization averaging on, a fixed phase of more than about pi/4
+  between X and Y lets the angle rule move symbols that the search has
+  right, because the joint reference does not follow that phase, so
+  `rotation_sweep_blind`, which sweeps that phase over +/-pi/4, has a BER of
+  1.75e-2 at LANES = 16 against its limit of 2e-2.
 - The layouts of trg_slip and trg_comp and `make gate` have not been
   repeated on this RTL, which changed both units, because the machine runs
   one full-size job at a time and the LANES = 256 synthesis of both units
