@@ -523,8 +523,9 @@ Test plan
        and Y at minus and plus half the skew in pilot and BPS mode
        (``rotation_sweep_pb``), and blind mode leaves Y at the common phase
        plus the skew (``rotation_sweep_blind``), so each sweep reaches every
-       test angle of its span. The final derotation must use exactly the
-       test angles of each setting, and the BER must stay below 2e-2.
+       test angle of its span. The final derotation must use every test
+       angle of each setting, and in pilot and BPS mode no other entry,
+       and the BER must stay below 2e-2.
    * - ``ber_awgn``, ``awgn``
      - BER against AWGN theory with phase noise off, for each format in
        pilot-only, pilot and BPS, and blind mode. The SNR penalty must stay
@@ -1537,11 +1538,12 @@ table index, and the monitor marks it under the span and number of test
 phases of the word. The bins are the test angles of each setting: 8 and 16
 in pilot and BPS mode (indices 8 to 22 in steps of 2, and 8 to 23), 8 and 16
 in blind mode (0 to 28 in steps of 4, and 0 to 30 in steps of 2). These are
-48 bins over 24 distinct entries. Entries 1, 3, 5, 7, 25, 27, 29 and 31 are
-no test angle of any setting and are never used. The regression hits all 48
-bins. ``rotation_sweep_pb`` hits the 24 bins of pilot and BPS mode and
-``rotation_sweep_blind`` the 24 of blind mode, each test failing unless it
-uses exactly those. ``bps_walk_gaps`` and ``bps16_walk_gaps`` hit all 48 as
+48 bins over 24 distinct entries. In pilot and BPS mode an entry outside the
+bins fails the target. In blind mode the angle rule of slip correction may
+use any entry, and those outside the bins are printed but not counted. The
+regression hits all 48 bins. ``rotation_sweep_pb`` hits the 24 bins of pilot
+and BPS mode and ``rotation_sweep_blind`` the 24 of blind mode, each test
+failing unless it uses all of them. ``bps_walk_gaps`` and ``bps16_walk_gaps`` hit all 48 as
 well.
 
 A log without exactly one ``COVER`` line, or with a line that cannot be

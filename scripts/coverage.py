@@ -245,6 +245,7 @@ def main():
 
     print()
     print("rotation table index of the final derotation: tests per bin, . missed, - no test angle, "
+          "+ no test angle but used by the angle rule of slip correction, "
           "! used although no test angle")
     print(f"{'span phases':<14} " + "".join(f"{a:>3}" for a in range(32)))
     rotation_bins = 0
@@ -258,6 +259,9 @@ def main():
                 rotation_bins += 1
                 rotation_hit += tests > 0
                 cells.append(str(tests) if tests else ".")
+            elif tests and span == "pi/2":
+                # in blind mode slip correction may move a symbol off the test angles
+                cells.append("+")
             else:
                 cells.append("!" if tests else "-")
                 if tests:

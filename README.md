@@ -170,7 +170,7 @@ run of the `make test` lists named below is in that list.
   at LANES = 16, block 32 per polarization, outside the test lists),
   because noise on the pilot reference can hold a search angle near pi/4
   from the carrier inside the 3pi/32 limit of the angle rule.
-- With polarization averaging on, a fixed phase of more than about pi/4
+- With polarization averaging on, a fixed phase near pi/4 or more
   between X and Y lets the angle rule move symbols that the search has
   right, because the joint reference does not follow that phase, so
   `rotation_sweep_blind`, which sweeps that phase over +/-pi/4, has a BER of
