@@ -132,7 +132,7 @@ square QAM.
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min 43 s on 8 cores shared with a synthesis (5.9 GB peak), of which `make test` and `make test-unit` 529 s, `make test DV_LANES=4` 80 s, `make mutants` 392 s and `make lint` 659 s. In that run the LANES = 256 lint stopped on the unused clock of a depth-zero delay line, mended in the next commit, after which `make lint` at 16 and 4 and slang at 256, 16 and 4 passed. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
-| LANES = 256 model build | reported | 1 h 12 min, 11.6 GB peak (11.5 min of verilation on 6 threads at 11.3 GB), shared 8-core machine | `make build-256` |
+| LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine, on the RTL before the current slip, commit and reset changes (the list now holds 106 runs) | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
@@ -160,7 +160,8 @@ run of the `make test` lists named below is in that list.
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
 - The four `slip_outlived256_8db` runs are listed at LANES = 256, because
-  no LANES = 256 model of this RTL has been built and run.
+  no LANES = 256 model of this RTL has been run (the one built is of a
+  revision before the final angle rule).
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
   a wrong first pilot of a restart segment, because at S = 128 the third
   pilot of the segment lies beyond the look-ahead of slip correction from
@@ -175,10 +176,10 @@ run of the `make test` lists named below is in that list.
   right, because the joint reference does not follow that phase, so
   `rotation_sweep_blind`, which sweeps that phase over +/-pi/4, has a BER of
   1.75e-2 at LANES = 16 against its limit of 2e-2.
-- The layouts of trg_slip and trg_comp and `make gate` have not been
-  repeated on this RTL, which changed both units, because the machine runs
-  one full-size job at a time and the LANES = 256 synthesis of both units
-  and a LANES = 256 model build took it first.
+- The layout of trg_comp and `make gate` have not been repeated on this
+  RTL, which changed trg_comp, because the machine runs one full-size job at
+  a time and the LANES = 256 syntheses, a LANES = 256 model build and the
+  trg_slip layout took it first.
 - The interface chapter's outcome for an LFSR_TAPS write that breaks the
   APB4 protocol is not modelled or tested, because the model and the
   testbench keep to the protocol.
@@ -186,8 +187,7 @@ run of the `make test` lists named below is in that list.
   `make perf PERF_LANES=256` (latency, bit-true runs, RSNR cost,
   quantization loss, AWGN penalties) is of the RTL before the current slip
   correction and the latency of 32 clocks, because no LANES = 256 model of
-  this RTL has been built and run, so the slip counts are given at
-  LANES = 16.
+  this RTL has been run, so the slip counts are given at LANES = 16.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
   path rounds the small slope error of a full word down and the integrator
