@@ -325,12 +325,12 @@ extractions, which trg_slip reads.
      -
      - ``make synth SYN_UNITS=trg_bps SYN_BPS_LANES=256``
    * - trg_slip
-     - 408,249
-     - 1,595
-     - 48,903
-     - 224.8
-     - 0:07:38
-     - 1,935 MB
+     - 558,296
+     - 2,181
+     - 64,590
+     - 202.7
+     - 0:07:36
+     - 2,496 MB
      - ``make synth SYN_UNITS=trg_slip``
    * - trg_comp
      - 2,379,640
@@ -378,9 +378,9 @@ paths are these:
      - ``u_hold``, the coarse delay line of the first group
      - ``prod_sin`` of that group, through the product RS (ci + cq)
    * - trg_slip
-     - ``head``, a pilot flag of the word
-     - ``first_next_held`` of a group, through the pilot decision and its
-       pick by group
+     - ``u_open_hold``, the held largest step of the open segment
+     - ``idx_out`` of a group of Y, through the late test, the residual of
+       X and the angle rule
    * - trg_csr
      - ``close_shift`` (``trg_csr_lock``)
      - ``live`` (``trg_csr``), the counters
