@@ -379,8 +379,8 @@ paths are these:
      - ``prod_sin`` of that group, through the product RS (ci + cq)
    * - trg_slip
      - ``u_open_hold``, the held largest step of the open segment
-     - ``idx_out`` of a group of Y, through the late test, the residual of
-       X and the angle rule
+     - ``idx_out`` of a group of Y, through the late test, the residuals
+       and the angle rule
    * - trg_csr
      - ``close_shift`` (``trg_csr_lock``)
      - ``live`` (``trg_csr``), the counters
