@@ -615,7 +615,7 @@ The lane logic of trg_slip is built from three 16-lane group modules:
 index and their scans within the group), ``trg_slip_scan`` (those scans
 joined with the carries from the other groups) and ``trg_slip_quad`` (the
 quarter turns of each lane nearest to the references before and from the
-largest step, the quadrant, and the counts of the lanes of each offset on
+largest step, the quadrant, the angle rule and the rotation index, and the counts of the lanes of each offset on
 either side of the group's pilot). Every instance of a group module has the
 same parameters, so synthesis with ``SYNTH_HIERARCHICAL`` maps each group
 module once at any lane count.
@@ -654,11 +654,12 @@ and a scan across the lanes of a group.
    * - 2 + LOOK
      - Nearest quarter turns and reference flag of every lane, pilot offsets,
        the group parts for the count stage, pilot context
-     - Usable pilots over the word, two pilots before it and two after it,
-       references of the segments, the fan-out to the 16 quadrant groups
+     - Usable pilots over the word, two pilots before it and three after
+       it, references of the segments, the fan-out to the 16 quadrant groups
    * - 3 + LOOK
-     - Quadrants, slip flags and counts
-     - Whether the segment open at the end of the word has its largest step
+     - Quadrants and rotation indices, slip flags and counts
+     - The angle rule, which compares the residuals of both polarizations
+       of a lane, whether the segment open at the end of the word has its largest step
        in a later word, offset counts of every group part, their sum over the
        groups and the counts per offset of the segment open at the end of the
        word
