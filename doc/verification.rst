@@ -1618,20 +1618,20 @@ as known failures left out.
      - 98 of 98 (100.0 %)
      - 94 of 102 (92.2 %)
    * - trg_slip
-     - 131 of 137 (95.6 %)
-     - 118 of 124 (95.2 %)
+     - 132 of 138 (95.7 %)
+     - 126 of 132 (95.5 %)
    * - trg_comp
      - 41 of 42 (97.6 %)
-     - 26 of 28 (92.9 %)
+     - 24 of 26 (92.3 %)
    * - trg_csr
      - 35 of 35 (100.0 %)
      - 111 of 113 (98.2 %)
    * - shared (trg_sincos, trg_valid_delay)
-     - 5 of 5 (100.0 %)
-     - 8 of 8 (100.0 %)
+     - 7 of 7 (100.0 %)
+     - 10 of 10 (100.0 %)
    * - Total
-     - 499 of 510 (97.8 %)
-     - 525 of 550 (95.5 %)
+     - 502 of 513 (97.9 %)
+     - 533 of 558 (95.5 %)
 
 The 36 points not reached fall into these groups:
 

@@ -128,7 +128,7 @@ square QAM.
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip rule | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip correction and latency | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
-| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.8 % of lines (499 of 510), 95.5 % of branches (525 of 550) | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (502 of 513), 95.5 % of branches (533 of 558) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min 43 s on 8 cores shared with a synthesis (5.9 GB peak), of which `make test` and `make test-unit` 529 s, `make test DV_LANES=4` 80 s, `make mutants` 392 s and `make lint` 659 s. In that run the LANES = 256 lint stopped on the unused clock of a depth-zero delay line, mended in the next commit, after which `make lint` at 16 and 4 and slang at 256, 16 and 4 passed. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
