@@ -1626,7 +1626,7 @@ as known failures left out.
    * - trg_csr
      - 35 of 35 (100.0 %)
      - 111 of 113 (98.2 %)
-   * - shared (trg_sincos, trg_valid_delay)
+   * - shared (modules of several units)
      - 7 of 7 (100.0 %)
      - 10 of 10 (100.0 %)
    * - Total
