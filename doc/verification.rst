@@ -240,12 +240,13 @@ are checked as well.
 
    * - Step
      - Result
-   * - 115 runs on the LANES = 4 model
-     - 2 are listed in ``dv/known_failures.txt`` at this size:
-       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty).
-   * - Build of the LANES = 4 model and the runs, 8 cores shared with
-       ``make gate``
-     - 90 s
+   * - 131 runs on the LANES = 4 model
+     - 3 are listed in ``dv/known_failures.txt`` at this size:
+       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty) and
+       ``slip_first_pilot_s128_o20``.
+   * - Build of the LANES = 4 model and the runs, 8 cores shared with a
+       synthesis
+     - 107 s
 
 Turned segments past the next pilot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
