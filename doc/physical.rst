@@ -1051,7 +1051,7 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 12,666 MB
      - output register
      - ``make pnr UNIT=trg_ingress SYN_CORES=6``
-   * - trg_slip, RTL before the current slip rule
+   * - trg_slip, RTL before the current slip correction
      - 16
      - 21,360
      - 91.1
@@ -1116,7 +1116,7 @@ met setup by +887.2 ps at BC. Its placement gave 28,878 cells (5,814 um2)
 and clock tree synthesis 29,870 (6,129 um2). The run took 1 h 20 min on six
 cores of a machine shared with simulations and syntheses.
 
-trg_slip, on the RTL before the current slip rule and on eight cores of a
+trg_slip, on the RTL before the current slip correction and on eight cores of a
 machine shared with simulations, routed every one of its 20,277 signal nets with no DRC
 violation and met setup by +976.6 ps at BC. After clock tree synthesis its
 hold repair found no violation.
