@@ -52,11 +52,11 @@ Architecture review
      - Budget missed (known issue), about 1,528 cells per lane-phase
        against a ceiling of 400, summed over the group modules and the glue.
        No ``make synth`` figure for the whole trg_bps. trg_interp and
-       trg_comp are large as well (14,263 and 9,173 cells per lane).
-       ``make pnr`` has passed for trg_csr, trg_ingress, trg_pilot_est,
-       trg_fo_track and trg_comp, and for trg_slip on the RTL before the
-       current slip rule. It has not run for trg_interp and trg_bps (known
-       issue).
+       trg_comp are large as well (14,263 and 9,295 cells per lane).
+       ``make pnr`` has passed for trg_csr, trg_ingress, trg_pilot_est and
+       trg_fo_track, and for trg_slip and trg_comp on the RTL before the
+       current slip correction. It has not run for trg_interp and trg_bps
+       (known issue).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.
@@ -220,7 +220,7 @@ Later architecture changes
        first pilot and no turned segment after it. The ``slip_start_*``
        labels are their LANES = 256 forms.
      - Pass at LANES = 16. The LANES = 256 forms passed on the model of the
-       previous RTL and have not run on the current slip rule.
+       previous RTL and have not run on the current slip correction.
    * - 2
      - A slip shortly before a valid gap, whose next pilot lies after the
        gap and is cut off from the symbols before it.
