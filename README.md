@@ -170,7 +170,8 @@ run of the `make test` lists named below is in that list.
   pilot, about once in 10^6 segments (one in 48 model runs of 20,000 words
   at LANES = 16, block 32 per polarization, outside the test lists),
   because noise on the pilot reference can hold a search angle near pi/4
-  from the carrier inside the 3pi/32 limit of the angle rule.
+  from the carrier inside the 3pi/32 limit of the angle rule (the model
+  case was counted, not traced).
 - The angle rule costs blind QPSK about 0.1 dB at 7.3 dB without phase
   noise (`awgn_qpsk_blind` 0.248 dB at LANES = 16, BER 1.22e-2 against
   1.09e-2 for the rule before it in the model), because at that SNR the
