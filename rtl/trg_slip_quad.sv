@@ -100,11 +100,6 @@ module trg_slip_quad
     end
   end
 
-  // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
-  // search angle lies more than FAR_STEPS from the reference moves seven eighths of the way to
-  // it, which leaves its offset on the nearest quadrant. Under joint references a fixed phase
-  // between the polarizations moves their residuals apart by equal amounts, so a lane whose
-  // polarizations agree in sum and difference keeps its search angle.
   // the residuals go to the other polarization, so they leave a block of their own
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
@@ -114,6 +109,11 @@ module trg_slip_quad
     end
   end
 
+  // Quadrant, and the offset from the count for the corrected symbols. A payload lane whose
+  // search angle lies more than FAR_STEPS from the reference moves seven eighths of the way to
+  // it, which leaves its offset on the nearest quadrant. Under joint references a fixed phase
+  // between the polarizations moves their residuals apart by equal amounts, so a lane whose
+  // polarizations agree in sum and difference keeps its search angle.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
       logic signed [5:0] own;
@@ -122,17 +122,14 @@ module trg_slip_quad
           turn_sum[lane];
       own = $signed(residual[lane]);
       other = $signed(residual_other[lane]);
-      far[lane] = outside(7'(own), 7'(FAR_STEPS)) & (~(joint & aimed_other[lane]) |
-          outside(7'(own) + 7'(other), 7'(PAIR_STEPS)) | outside(7'(own) - 7'(other), 7'(PAIR_STEPS)));
+      far[lane] = outside(7'(own), 7'(FAR_STEPS)) &
+          (~(joint & aimed_other[lane]) | outside(7'(own) + 7'(other), 7'(PAIR_STEPS)) |
+           outside(7'(own) - 7'(other), 7'(PAIR_STEPS)));
       turn[lane] = aimed[lane] & far[lane];
       moved[lane] = toward(idx_held[lane], own);
-      if (turn[lane]) begin
-        quad_next[lane] = (late[lane] ? near_late[lane] : near_early[lane]) + moved[lane][6:5];
-        idx_next[lane]  = moved[lane][4:0];
-      end else begin
-        quad_next[lane] = blind ? turn_sum[lane] + offset[lane] : 2'd0;
-        idx_next[lane]  = idx_held[lane];
-      end
+      quad_next[lane] = (blind ? turn_sum[lane] + offset[lane] : 2'd0) +
+          (turn[lane] ? moved[lane][6:5] : 2'd0);
+      idx_next[lane] = turn[lane] ? moved[lane][4:0] : idx_held[lane];
     end
   end
 
