@@ -105,13 +105,15 @@ Labels whose word counts are sized for LANES = 256 (``DV_SIZED_256_*`` in
 ``dv/tests_*.mk``) run only on that model. Each has a twin with sixteen times
 the words in the LANES = 16 list, except the ``loop_step``, ``loop_ramp`` and
 ``loop_restart`` tests, whose twins would take several minutes each.
-``slip_turn_end``, ``slip_right_payload``, the ``slip_outlived`` runs other
-than ``slip_outlived256_8db`` and the ``slip_first_pilot`` runs join the main
-list at LANES = 16 and 4 only.
+``slip_turn_end``, ``slip_right_payload`` and the ``slip_outlived`` runs
+other than the ``slip_outlived256`` runs join the main list at LANES = 16
+and 4 only.
 The first two place an idle clock after a symbol that ends a word at those
-sizes alone, and the others have the same symbol count at both. The four
-``slip_outlived256_8db`` runs are sized for LANES = 256 and have no twin,
-because ``slip_outlived_8db`` covers more symbols at LANES = 16. ``DV_SELECT`` picks runs of ``make test`` by a regular
+sizes alone, and the others have the same symbol count at both. The ten
+``slip_outlived256`` runs (four seeds of sliding 16 joint and the six other
+blind averaging modes, 400 words with superframes of 16 words) are sized for
+LANES = 256 and have no twin, because the ``slip_outlived`` runs at LANES = 16
+cover more symbols. ``DV_SELECT`` picks runs of ``make test`` by a regular
 expression on their labels.
 
 The lists of ``dv/dv.mk`` and ``dv/tests_*.mk`` give these runs (``DV_MAIN``
@@ -133,13 +135,13 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - none
      - 131
    * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 124 (113 and 11 twins)
+     - 132 (121 and 11 twins)
      - none
-     - 124
+     - 132
    * - ``make test DV_LANES=256``
-     - 137
+     - 151
      - 61
-     - 198
+     - 212
 
 Full-size model
 ~~~~~~~~~~~~~~~

@@ -52,7 +52,7 @@ DV_TESTS_SLIP_RESTART = \
 	slip_first_pilot_s32_o5_single:slip_first_pilot:297:+SPACING=32,+OFFSET=5,+POL_AVG=0 \
 	slip_first_pilot_s32_o20_block:slip_first_pilot:298:+SPACING=32,+OFFSET=20,+SLIDING=0,+JOINT=0 \
 	slip_first_pilot_s128_o20:slip_first_pilot:299:+SPACING=128,+OFFSET=20
-DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_RESTART))
+DV_TESTS_SLIP += $(DV_TESTS_SLIP_RESTART)
 
 # A lone pilot a quarter turn off with a carrier step 16 symbols after it,
 # repeated a fixed number of times, so the runs fit every lane count.
@@ -80,5 +80,14 @@ DV_TESTS_SLIP += \
 	slip_outlived256_8db_253:slip_outlived:253:+WORDS=400,+SUPERFRAME=16 \
 	slip_outlived256_8db_254:slip_outlived:254:+WORDS=400,+SUPERFRAME=16 \
 	slip_outlived256_8db_255:slip_outlived:255:+WORDS=400,+SUPERFRAME=16
+DV_TESTS_SLIP += \
+	slip_outlived256_block32_joint:slip_outlived:340:+SLIDING=0,+WINDOW=32,+JOINT=1,+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_block32_pol:slip_outlived:341:+SLIDING=0,+WINDOW=32,+JOINT=0,+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_block64_joint:slip_outlived:342:+SLIDING=0,+WINDOW=64,+JOINT=1,+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_block64_pol:slip_outlived:343:+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_slide16_pol:slip_outlived:344:+SLIDING=1,+WINDOW=16,+JOINT=0,+WORDS=400,+SUPERFRAME=16 \
+	slip_outlived256_slide64_pol:slip_outlived:345:+SLIDING=1,+WINDOW=64,+JOINT=0,+WORDS=400,+SUPERFRAME=16
 DV_SIZED_256_SLIP = slip_outlived256_8db_252 slip_outlived256_8db_253 slip_outlived256_8db_254 \
-	slip_outlived256_8db_255
+	slip_outlived256_8db_255 slip_outlived256_block32_joint slip_outlived256_block32_pol \
+	slip_outlived256_block64_joint slip_outlived256_block64_pol slip_outlived256_slide16_pol \
+	slip_outlived256_slide64_pol
