@@ -845,7 +845,9 @@ Test plan
        modes that kept a turn past a pilot over 10^6 symbols (block 32 and
        64, joint and per polarization, and sliding 16 and 64 per
        polarization) over 5,000 words with superframes of 256 words, so
-       2,500 pilot segments per polarization at LANES = 16 and 4.
+       2,500 pilot segments per polarization at LANES = 16 and 4, and the
+       six ``slip_outlived256`` runs of the same modes take 400 words with
+       superframes of 16 words at LANES = 256.
    * - ``slip_lone_step``
      - Blind DP-16QAM at 26 dB without phase noise, 16 phases, window of 16,
        S = 32. Once locked, 48 pilots, each ten or more spacings from the
