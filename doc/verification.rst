@@ -145,8 +145,11 @@ Full-size model
 ~~~~~~~~~~~~~~~
 
 ``make build-256`` builds the LANES = 256 model, and
-``make test DV_LANES=256`` runs the main list on it. The build took these
-resources, measured with ``/usr/bin/time`` on a shared 8-core machine:
+``make test DV_LANES=256`` runs the main list on it. The model that gave the
+figures below is of an earlier RTL, which differs from this RTL in slip
+correction, the fine index of pilot lanes, the commit and the register file
+reset. Its build took these resources, measured with ``/usr/bin/time`` on a
+shared 8-core machine:
 
 .. list-table::
    :header-rows: 1
@@ -167,26 +170,26 @@ resources, measured with ``/usr/bin/time`` on a shared 8-core machine:
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The figures below come from a model of the previous RTL, built before this
-revision changed slip correction, the fine index of pilot lanes, the commit
-and the register file reset, and not rebuilt since. It also differs from this
-RTL in two further places. In the model the argument of the slicer error in
-``trg_bps_lane`` is declared with a signed typedef (see Gate-level
-simulation), where this RTL has a plain signed vector. The two forms differ in
-how the synthesis front end reads a part-select and not in what the simulator
-reads, and ``make test`` at LANES = 16 and 4 and ``make test-unit`` gave the
-same results on both forms. The look-ahead visibility of trg_interp is a chain
-in the model and a parallel-prefix AND in this RTL. At LANES = 256 the
-look-ahead is one word, and the prefix AND over one word is the same
-expression as the chain. The tests ``bps_commit_stream``, ``slip_blind_idle``,
-``slip_pb_idle``, ``rotation_sweep_pb``, ``rotation_sweep_blind``,
-``reset_edges``, ``apb_presetn`` and the ``spec_*`` tests are not in its
-testbench, whose throughput tests do not wait one superframe and the latency
-after each commit, so these have run at LANES = 16 and 4 (and all but the
-``spec_*`` tests at LANES = 64) only.
+The model also differs from this RTL in two further places. In the model the
+argument of the slicer error in ``trg_bps_lane`` is declared with a signed
+typedef (see Gate-level simulation), where this RTL has a plain signed
+vector. The two forms differ in how the synthesis front end reads a
+part-select and not in what the simulator reads, and ``make test`` at
+LANES = 16 and 4 and ``make test-unit`` gave the same results on both forms.
+The look-ahead visibility of trg_interp is a chain in the model and a
+parallel-prefix AND in this RTL. At LANES = 256 the look-ahead is one word,
+and the prefix AND over one word is the same expression as the chain. The
+tests ``bps_commit_stream``, ``slip_blind_idle``, ``slip_pb_idle``,
+``rotation_sweep_pb``, ``rotation_sweep_blind``, ``reset_edges``,
+``apb_presetn``, the ``spec_*`` tests and the ``slip_lone_step`` runs are not
+in its testbench, whose throughput tests do not wait one superframe and the
+latency after each commit, so these have run at LANES = 16 and 4 (and all but
+the ``spec_*`` and ``slip_lone_step`` runs at LANES = 64) only. The four
+``slip_outlived256_8db`` runs, which are sized for LANES = 256, are not in it
+either and have not run.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
-on this model (the 115 of the current list less the 25 above) and the 61
+on this model (the 137 of the current list less the 47 above) and the 61
 LANES = 16 runs on the LANES = 16 model of the same revision. All passed
 except the known issues of that revision: the AWGN penalties of pilot-only
 mode in ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
@@ -203,7 +206,7 @@ Smallest model
 smallest lane count of the design, and the LANES = 16 lists as usual.
 ``DV_TESTS_16=`` on the same line leaves the LANES = 16 lists out, and CI
 runs it that way after ``make coverage``. The latency at LANES = 4 is
-170 clocks, because the look-ahead of interpolation and of slip correction
+172 clocks, because the look-ahead of interpolation and of slip correction
 spans 64 words each and that of BPS 15 words.
 
 Below LANES = 16 the testbench keeps the symbol counts of LANES = 16. WORDS
@@ -319,9 +322,9 @@ units in ``loop_step_s32_pilot`` with 20,000 words a step. Every FREQ read of
 these runs matches the model, so the tolerance, not the block, is sized for
 LANES = 256.
 
-The figures below were measured on the previous RTL (see Full-size model),
-with a testbench that did not yet hold the ``spec_*`` tests. The list now
-adds those 17 runs to the 88 below.
+The figures below were measured on an earlier RTL (see Full-size model),
+with a testbench that lacks the 20 ``spec_*`` runs and the 16
+``slip_lone_step`` runs of the present list of 124.
 
 .. list-table:: ``make test DV_LANES=64 DV_TESTS_16=``
    :header-rows: 1
@@ -459,8 +462,8 @@ The test log of a row that crashes or times out is kept there as well.
 
 In ``.ci/run`` the step runs as ``make mutants DV_BUILD_JOBS=2
 MUTANT_JOBS=<cores>`` after the regression, from a clean clone with an
-empty compiler cache. On the RTL of this revision it killed the 37 rows with
-a test, proved M15 equivalent and waived M11.
+empty compiler cache. On this RTL it killed the 40 rows with a test, proved
+M15 equivalent and waived M11.
 
 .. list-table:: Cost of ``make mutants`` in ``.ci/run``
    :header-rows: 1
@@ -468,10 +471,10 @@ a test, proved M15 equivalent and waived M11.
 
    * - Machine
      - Wall time
-   * - 8 cores shared with ``make gate`` (``MUTANT_JOBS=8``)
-     - 516 s
+   * - 8 cores shared with a synthesis and a layout (``MUTANT_JOBS=8``)
+     - 557 s
    * - 2 cores pinned with ``taskset`` on an 8-core machine loaded with a
-       layout run (``MUTANT_JOBS=2``), previous RTL with 43 rows
+       layout run (``MUTANT_JOBS=2``), earlier RTL with 43 rows
      - 1,359 s
 
 Test plan
@@ -839,20 +842,19 @@ Test plan
        with superframes of 1,024 words at LANES = 4, and the
        ``slip_outlived256_8db`` runs take 400 words with superframes of 16
        words at LANES = 256 on four seeds. The ``slip_outlived_block32``,
-       ``_block64``, ``_slide16`` and ``_slide64`` runs take the six blind
-       modes that kept a turn past a pilot over 10^6 symbols (block 32 and
-       64, joint and per polarization, and sliding 16 and 64 per
-       polarization) over 5,000 words with superframes of 256 words, so
-       2,500 pilot segments per polarization at LANES = 16 and 4.
+       ``_block64``, ``_slide16`` and ``_slide64`` runs take six more blind
+       modes (block 32 and 64, joint and per polarization, and sliding 16
+       and 64 per polarization) over 5,000 words with superframes of 256
+       words, so 2,500 pilot segments per polarization at LANES = 16 and 4.
    * - ``slip_lone_step``
      - Blind DP-16QAM at 26 dB without phase noise, 16 phases, window of 16,
        S = 32. Once locked, 48 pilots, each ten or more spacings from the
        last, are sent a quarter turn off on both polarizations, and the
        carrier steps by 0.45 rad (``+STEP``) at the 16th symbol after each,
-       then returns in nine small steps after the second pilot that
-       follows. The ``slip_lone`` runs cover both signs of the step, sliding
-       and block averaging, joint and per polarization, and offsets 0
-       and 21. No payload symbol from the pilot before to the second pilot
+       then returns in nine small steps, 12 symbols apart, from the fourth
+       pilot after it. The ``slip_lone`` runs cover both signs of the step,
+       sliding and block averaging, joint and per polarization, and offsets
+       0 and 21. No payload symbol from the pilot before to the second pilot
        after may come out turned, where a symbol is turned when it equals a
        quarter turn of the sent symbol and differs from the sent one. The
        turned pilot is left out, so its word may carry no slip flag where it
@@ -1154,10 +1156,11 @@ a plain signed vector. The other part-selects of signed typedef variables
 (in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
 own width or reduce to one bit, and only this test exercises them.
 
-``make gate`` took 52 min 38 s on this revision with the default
-``SYN_CORES`` and no ``-j``, on an 8-core machine that also ran ``.ci/run``
-and unit synthesis, at a peak of 7.7 GB (the Icarus build). Times below are
-wall clock with peak resident memory.
+The figures below are of an earlier RTL, which differs from this RTL in the
+commit rule, slip correction and latency. ``make gate`` took 52 min 38 s with
+the default ``SYN_CORES`` and no ``-j``, on an 8-core machine that also ran
+``.ci/run`` and unit synthesis, at a peak of 7.7 GB (the Icarus build).
+Times below are wall clock with peak resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -1195,7 +1198,7 @@ Bit errors count a Gray mapping per axis, and theory is that of Gray-mapped
 square QAM.
 
 ``make perf PERF_LANES=256`` measured RSNR cost, quantization loss and the
-AWGN penalty in every mode on the full-size model of the previous RTL (see
+AWGN penalty in every mode on the full-size model of an earlier RTL (see
 Full-size model), and 39 of the 40 rows of its table met their targets. The
 pilot-only RSNR cost is the miss (below). It took 12 minutes with two jobs,
 beside the main list. The seven further seeds of blind 64QAM
@@ -1585,8 +1588,7 @@ Verilator merges across units), and lists every point never reached in
        trg_bps_lane, ``step_table`` of trg_cordic, ``lfsr_step``,
        ``jump_matrix`` and ``output_rows`` of trg_ingress_lfsr,
        ``jump_steps`` of trg_lfsr_jump, ``steps_per_word``, ``cover_table``,
-       ``last_table`` and ``shift_table`` of trg_pilot_est_slope,
-       ``later_slot`` and ``later_entry`` of trg_slip_decide
+       ``last_table`` and ``shift_table`` of trg_pilot_est_slope
      - ``COVERAGE_CONSTANT`` in ``dv/coverage.mk``
      - They fill constant tables at elaboration or take only loop indices,
        so Verilator folds them and no simulation executes their lines. The
@@ -1594,7 +1596,7 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` in ``.ci/run`` gave these
-figures at LANES = 16 over the 178 runs of the regression, the four listed
+figures at LANES = 16 over the 192 runs of the regression, the four listed
 as known failures left out.
 
 .. list-table:: Code coverage of ``rtl/``
@@ -1674,7 +1676,8 @@ machine at a load of about 25.
    * - Build of the LANES = 16 model, CPU time (wall time at two jobs)
      - 652 s (20 min 55 s)
      - 621 s (20 min 37 s)
-   * - Regression of 124 runs, simulation CPU time summed from the logs
+   * - Regression of an earlier list of 124 runs, simulation CPU time summed
+       from the logs
      - 361 s
      - 435 s (+20 %)
 
