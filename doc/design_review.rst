@@ -74,7 +74,8 @@ Architecture review
        0.45 rad at 26 dB, checked per payload symbol. The
        ``slip_first_pilot`` runs: the first pilot of a restart segment
        turned, checked per payload symbol up to the third pilot.
-     - Pass at LANES = 16 and 4.
+     - Pass at LANES = 16 and 4, except ``slip_first_pilot_s128_o20``
+       (known issue).
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
@@ -125,7 +126,8 @@ Architecture review
        FREQ must stay within FMAX, lock must drop and return, and the BER
        after reacquisition must stay below 1e-4. ``loop_reinit`` and
        ``loop16_reinit`` check the reinitialization.
-     - Pass at LANES = 16 and, for ``freq_noise_s128``, at LANES = 256.
+     - Pass at LANES = 16. ``freq_noise_s128`` passed on the LANES = 256
+       model of an earlier RTL.
    * - 8
      - The CORDIC and BPS stage counts added up to 33 clocks.
      - major
@@ -175,11 +177,13 @@ Architecture review
        so that the final derotation uses every test angle of its span,
        with every symbol compared with the model. The rotation bins of
        ``make coverage`` count the table index of every output symbol.
-     - Pass at LANES = 16, and with seeds 1 to 8. Each sweep uses exactly
-       the test angles of its setting, and ``make coverage`` counts all 48
-       bins, the 24 angles of the four settings. ``bps_walk_gaps`` and
-       ``bps16_walk_gaps`` reach all 48 as well. Entries 1, 3, 5, 7, 25, 27,
-       29 and 31 are no test angle and are never used.
+     - Pass at LANES = 16, and with seeds 1 to 8. Each sweep uses every
+       test angle of its setting, and the pilot and BPS sweep no other
+       entry. ``make coverage`` counts all 48 bins, the 24 angles of the
+       four settings. ``bps_walk_gaps`` and ``bps16_walk_gaps`` reach all 48
+       as well. Entries 1, 3, 5, 7, 25, 27, 29 and 31 are no test angle, and
+       only the angle rule of slip correction in blind mode can select
+       them.
    * - 12
      - After a restart the first word's estimate differences span 192
        symbols, which needed a divide.
@@ -191,7 +195,8 @@ Architecture review
        commits and a datapath reset), through the model comparison of every
        output word. A LANES = 16 word holds at most one pilot, so the
        partial span of the finding arises only on the LANES = 256 model.
-     - Pass at LANES = 16, and the LANES = 256 labels pass.
+     - Pass at LANES = 16. The LANES = 256 labels passed on the model of an
+       earlier RTL.
 
 Later architecture changes
 --------------------------
@@ -219,8 +224,8 @@ Later architecture changes
        the first symbol, no noise, one slip flag per polarization at the
        first pilot and no turned segment after it. The ``slip_start_*``
        labels are their LANES = 256 forms.
-     - Pass at LANES = 16. The LANES = 256 forms passed on the model of the
-       previous RTL and have not run on the current slip correction.
+     - Pass at LANES = 16. The LANES = 256 forms passed on the model of an
+       earlier RTL and have not run on the current slip correction.
    * - 2
      - A slip shortly before a valid gap, whose next pilot lies after the
        gap and is cut off from the symbols before it.
@@ -307,5 +312,4 @@ Later architecture changes
      - ``false_slips_*`` (slip flags in the notes), and the ``slip_lone_*``
        runs, where the word of a lone turned pilot may carry no slip flag
        when it holds no other pilot.
-     - Pass at LANES = 16 and 4 except the known issues of row 3 of the
-       architecture review.
+     - Pass at LANES = 16 and 4.
