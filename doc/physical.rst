@@ -1140,7 +1140,7 @@ Not run
 The following were not run, so no figure above stands for them:
 
 - ``make synth`` for the whole trg_bps at any lane count. From the flow
-  figures above the unit is about 12.4 million cells at LANES = 256 with
+  figures above the unit is about 12.5 million cells at LANES = 256 with
   the glue, beyond the size that the flow times in memory on this machine,
   so at that size it is timed per group module.
 - Timing of the trg_bps glue. ``make synth-bps-glue`` counts its cells

@@ -130,7 +130,7 @@ square QAM.
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (502 of 513), 95.5 % of branches (533 of 558) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 46 s on 8 cores shared with a synthesis and a layout (6.0 GB peak), of which `make test` and `make test-unit` 460 s, `make test DV_LANES=4` 107 s, `make mutants` 557 s and `make lint` 709 s. Not measured on 2 cores since the LANES = 256 lint joined it | `.ci/run` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 46 s on 8 cores shared with a synthesis and a layout (6.0 GB peak), of which `make test` and `make test-unit` 460 s, `make test DV_LANES=4` 107 s, `make mutants` 557 s and `make lint` 709 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
 | LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine, on the RTL before the current slip, commit and reset changes (the list now holds 106 runs) | `make test DV_LANES=64 DV_TESTS_16=` |
@@ -145,7 +145,7 @@ run of the `make test` lists named below is in that list.
   LANES = 256 against a ceiling of 400, because the distance and sum widths
   of the bit-true model put the lane and window logic several times over it.
 - trg_bps has no `make synth` figure as a whole and its glue is not timed,
-  because the unit (about 12.4 million cells at LANES = 256) does not fit
+  because the unit (about 12.5 million cells at LANES = 256) does not fit
   the machine, so it is timed per group module.
 - Pilot-only mode misses the 0.3 dB AWGN penalty (`ber_awgn` and
   `awgn_64qam_pilot` at LANES = 256, 64, 16 and 4, `awgn_qpsk_pilot` and
@@ -181,7 +181,7 @@ run of the `make test` lists named below is in that list.
   between X and Y lets the angle rule move symbols that the search has
   right, because the joint reference does not follow that phase, so
   `rotation_sweep_blind`, which sweeps that phase over +/-pi/4, has a BER of
-  1.75e-2 at LANES = 16 against its limit of 2e-2.
+  1.75e-2 at LANES = 16 (`make test`) against its limit of 2e-2.
 - The layouts of trg_slip and trg_comp and `make gate` have not been
   repeated on this RTL, which changed both units, because the machine runs
   one full-size job at a time: the LANES = 256 syntheses and a LANES = 256
@@ -196,12 +196,13 @@ run of the `make test` lists named below is in that list.
   correction and the latency of 32 clocks, because no LANES = 256 model of
   this RTL has been run, so the slip counts are given at LANES = 16.
 - At LANES = 256 the bit-true and double models leave the NCO about
-  0.025 rad apart, because with GAIN_P = 5 the shift of the proportional
-  path rounds the small slope error of a full word down and the integrator
-  offsets it with a constant phase.
-- The 64QAM quantization loss (about 0.1 dB) includes about 0.07 dB that is
-  not quantization, because the double-precision model floors its output
-  where the block rounds to 8 bits.
+  0.025 rad apart (`make blind-grid`), because with GAIN_P = 5 the shift of
+  the proportional path rounds the small slope error of a full word down and
+  the integrator offsets it with a constant phase.
+- The 64QAM quantization loss (about 0.1 dB) is mostly not that of the
+  search (0.084 to 0.093 dB with an unquantized search, `make qloss`),
+  because the double-precision model floors its output where the block
+  rounds to 8 bits.
 - `bps_commit_stream`, `slip_blind_idle`, `slip_pb_idle`,
   `rotation_sweep_pb`, `rotation_sweep_blind`, `reset_edges`, `apb_presetn`,
   the `spec_*` tests, the longer throughput steps and the `make perf` runs
