@@ -49,6 +49,7 @@ DV_TESTS_SLIP_RESTART = \
 	slip_first_pilot_s32_o20:slip_first_pilot:294:+SPACING=32,+OFFSET=20 \
 	slip_first_pilot_s32_o31:slip_first_pilot:295:+SPACING=32,+OFFSET=31 \
 	slip_first_pilot_s64_o20:slip_first_pilot:296:+SPACING=64,+OFFSET=20 \
+	slip_first_pilot_s64_o63:slip_first_pilot:346:+SPACING=64,+OFFSET=63 \
 	slip_first_pilot_s32_o5_single:slip_first_pilot:297:+SPACING=32,+OFFSET=5,+POL_AVG=0 \
 	slip_first_pilot_s32_o20_block:slip_first_pilot:298:+SPACING=32,+OFFSET=20,+SLIDING=0,+JOINT=0 \
 	slip_first_pilot_s128_o20:slip_first_pilot:299:+SPACING=128,+OFFSET=20

@@ -703,7 +703,8 @@ package trg_tests_slip_pkg;
         placed++;
         check_restarts(restarts, 1'b0, counts);
       end
-      run_words(2 * spacing / lanes + 4);
+      // the last restart needs its pilot j + 2 sent
+      run_words((offset + 2 * spacing) / lanes + 4);
       drain();
       check_restarts(restarts, 1'b1, counts);
       note_channel(0, "stream");
