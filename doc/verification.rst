@@ -127,21 +127,21 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - LANES = 16 lists
      - Runs
    * - ``make test``
-     - 131
+     - 132
      - 61
-     - 192
+     - 193
    * - ``make test DV_LANES=4 DV_TESTS_16=``
-     - 131
-     - none
-     - 131
-   * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 132 (121 and 11 twins)
+     - 132
      - none
      - 132
+   * - ``make test DV_LANES=64 DV_TESTS_16=``
+     - 133 (122 and 11 twins)
+     - none
+     - 133
    * - ``make test DV_LANES=256``
-     - 151
+     - 152
      - 61
-     - 212
+     - 213
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -192,7 +192,7 @@ the ``spec_*`` and ``slip_lone_step`` runs at LANES = 64) only. The four
 LANES = 256.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
-on this model (the 151 of the current list less the 61 above) and the 61
+on this model (the 152 of the current list less the 62 above) and the 61
 LANES = 16 runs on the LANES = 16 model of the same revision. All passed
 except the known issues of that revision: the AWGN penalties of pilot-only
 mode in ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
@@ -875,8 +875,10 @@ Test plan
        The model must take each commit at its word. No payload symbol from
        the restart word up to the third pilot of the segment may come out
        turned. The ``slip_first_pilot`` runs take S = 32 at offsets 0, 5, 20
-       and 31, S = 64 and 128 at offset 20, polarization averaging off
-       (``_single``) and block averaging per polarization (``_block``).
+       and 31, S = 64 at offsets 20 and 63, S = 128 at offset 20,
+       polarization averaging off (``_single``) and block averaging per
+       polarization (``_block``). The stream runs on until pilot j + 2 of
+       the last restart is sent.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.
