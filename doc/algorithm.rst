@@ -700,9 +700,14 @@ and becomes the offset in force. Its corrected symbols are the symbols of its
 segment that have its offset and whose words see the pilot. Events use q(n),
 never q'(n).
 
-Limits. At S = 128 pilot j + 2 can lie beyond the look-ahead of the symbols
-before the first pilot of a restart segment, so those symbols follow that
-pilot alone when pilot j + 1 disagrees with it. A segment none of whose
+Limits. Below LANES = 256 at S = 128, pilot j + 2 lies beyond the look-ahead
+of the symbols before the first pilot of a restart segment that lie in an
+earlier word than that pilot, so when pilot j + 1 disagrees with it they
+follow the first pilot. Two pilots a quarter turn apart cannot tell a wrong
+first pilot from a wrong second one, so no rule on pilots j and j + 1 alone
+avoids this. The last pilot before a restart word has pilot j - 1 as its
+only judge, because context never crosses a restart word, so the symbols
+after it up to the restart word follow it when it is wrong. A segment none of whose
 pilots j - 2 to j + 1 is available keeps the quadrant of the unwrap with
 offset 0. Two neighbouring pilots that are both wrong can pass as a carrier
 step. The verification chapter gives the counts.

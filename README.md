@@ -163,9 +163,15 @@ run of the `make test` lists named below is in that list.
   no LANES = 256 model of this RTL has been run (the one built is of a
   revision before the final angle rule).
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
-  a wrong first pilot of a restart segment, because at S = 128 the third
-  pilot of the segment lies beyond the look-ahead of slip correction from
-  those symbols, so the first pilot keeps one judge only and stays in use.
+  a wrong first pilot of a restart segment in the words before the word of
+  that pilot, because below LANES = 256 pilot j + 2 lies beyond their
+  look-ahead and two pilots a quarter turn apart cannot tell a wrong first
+  pilot from a wrong second one (at LANES = 256 pilot j + 2 always lies in
+  the next word).
+- A wrong last pilot before a restart word turns the payload after it up to
+  the restart word at every LANES (model, 24 commits at S = 32: 528 symbols),
+  because context never crosses a restart word, so that pilot has one judge
+  only and no test of the lists covers it.
 - At 8 dB and 1 MHz slip correction can still keep a segment turned past a
   pilot, about once in 10^6 segments (one in 48 model runs of 20,000 words
   at LANES = 16, block 32 per polarization, outside the test lists),
