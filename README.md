@@ -173,11 +173,18 @@ run of the `make test` lists named below is in that list.
   because context never crosses a restart word, so that pilot has one judge
   only and no test of the lists covers it.
 - At 8 dB and 1 MHz slip correction can still keep a segment turned past a
-  pilot, about once in 10^6 segments (one in 48 model runs of 20,000 words
+  pilot, about once in 10^6 segments (9 of 600 model runs of 20,000 words
   at LANES = 16, block 32 per polarization, outside the test lists),
-  because noise on the pilot reference can hold a search angle near pi/4
-  from the carrier inside the 3pi/32 limit of the angle rule (the model
-  case was counted, not traced).
+  because a pilot about 1 rad off whose next pilot is off to the same side
+  stays within pi/4 of that judge, turns its own segment and moves the next
+  segment's reference about 0.6 rad, where a per-polarization search near
+  pi/4 from the carrier stays inside the 3pi/32 limit of the angle rule.
+- With polarization averaging off, blind mode at 8 dB and 1 MHz keeps
+  segments turned past a pilot far more often (74 in 24 model runs of
+  20,000 words at LANES = 16, block 32 per polarization, outside the test
+  lists), because the pilot phase of one polarization alone is about 3 dB
+  noisier, so wrong pilots and wrong pilot pairs are correspondingly more
+  frequent.
 - The angle rule costs blind QPSK about 0.1 dB at 7.3 dB without phase
   noise (`awgn_qpsk_blind` 0.248 dB at LANES = 16, BER 1.22e-2 against
   1.09e-2 for the rule before it in the model), because at that SNR the
