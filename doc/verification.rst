@@ -851,6 +851,8 @@ Test plan
        words, so 2,500 pilot segments per polarization at LANES = 16 and 4,
        and the six ``slip_outlived256`` runs of the same modes take 400 words
        with superframes of 16 words at LANES = 256.
+       ``slip_outlived_block32_pol_single`` takes block 32 per polarization
+       with polarization averaging off.
    * - ``slip_lone_step``
      - Blind DP-16QAM at 26 dB without phase noise, 16 phases, window of 16,
        S = 32. Once locked, 48 pilots, each ten or more spacings from the

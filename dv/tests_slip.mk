@@ -39,7 +39,8 @@ DV_TESTS_SLIP_OUTLIVED = \
 	slip_outlived_block64_joint:slip_outlived:288:+SLIDING=0,+WINDOW=64,+JOINT=1,+WORDS=5000,+SUPERFRAME=256 \
 	slip_outlived_block64_pol:slip_outlived:289:+SLIDING=0,+WINDOW=64,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
 	slip_outlived_slide16_pol:slip_outlived:290:+SLIDING=1,+WINDOW=16,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
-	slip_outlived_slide64_pol:slip_outlived:291:+SLIDING=1,+WINDOW=64,+JOINT=0,+WORDS=5000,+SUPERFRAME=256
+	slip_outlived_slide64_pol:slip_outlived:291:+SLIDING=1,+WINDOW=64,+JOINT=0,+WORDS=5000,+SUPERFRAME=256 \
+	slip_outlived_block32_pol_single:slip_outlived:351:+SLIDING=0,+WINDOW=32,+JOINT=0,+POL_AVG=0,+WORDS=5000,+SUPERFRAME=256
 DV_TESTS_SLIP += $(if $(filter 4 16,$(DV_LANES)),$(DV_TESTS_SLIP_OUTLIVED))
 
 # A first pilot of a restart segment a quarter turn off, 24 restarts a run

@@ -114,7 +114,7 @@ square QAM.
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.032 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.030 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=qloss_blind` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four). Blind on this RTL at LANES = 16: QPSK 0.248, 16QAM 0.203 and 64QAM 0.496 dB (seed 318, miss) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind`, `make perf PERF_LANES=16 PERF_SELECT='awgn_(qpsk\|16qam\|64qam)_blind:'` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16 | `make perf PERF_LANES=16 PERF_SELECT=slips` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16, polarization averaging on. With it off the miss in the known issues | `make perf PERF_LANES=16 PERF_SELECT=slips` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +203, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
@@ -181,8 +181,8 @@ run of the `make test` lists named below is in that list.
   pi/4 from the carrier stays inside the 3pi/32 limit of the angle rule.
 - With polarization averaging off, blind mode at 8 dB and 1 MHz keeps
   segments turned past a pilot far more often (74 in 24 model runs of
-  20,000 words at LANES = 16, block 32 per polarization, outside the test
-  lists), because the pilot phase of one polarization alone is about 3 dB
+  20,000 words at LANES = 16, block 32 per polarization, and
+  `slip_outlived_block32_pol_single` at LANES = 16 and 4), because the pilot phase of one polarization alone is about 3 dB
   noisier, so wrong pilots and wrong pilot pairs are correspondingly more
   frequent.
 - The angle rule costs blind QPSK about 0.1 dB at 7.3 dB without phase
