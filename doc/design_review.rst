@@ -275,9 +275,10 @@ Later architecture changes
        ``slip_outlived`` mode runs count every such turn with the others,
        and so do the ``slip_count`` runs of ``make perf`` in every
        averaging mode.
-     - The ``slip_outlived`` runs pass at LANES = 16 and 4. Over 10^6
-       symbols at LANES = 16 no mode keeps a segment turned past a
-       pilot.
+     - The ``slip_outlived`` runs with polarization averaging on pass at
+       LANES = 16 and 4, and over 10^6 symbols at LANES = 16 no mode keeps
+       a segment turned past a pilot. ``slip_outlived_block32_pol_single``,
+       with it off, fails at both sizes (known issue).
    * - 6
      - A word accepted at t and rst_n at t + 1 had two outcomes for FREQ.
      - minor
