@@ -53,6 +53,14 @@ DV_TESTS_SLIP_RESTART = \
 	slip_first_pilot_s32_o5_single:slip_first_pilot:297:+SPACING=32,+OFFSET=5,+POL_AVG=0 \
 	slip_first_pilot_s32_o20_block:slip_first_pilot:298:+SPACING=32,+OFFSET=20,+SLIDING=0,+JOINT=0 \
 	slip_first_pilot_s128_o20:slip_first_pilot:299:+SPACING=128,+OFFSET=20
+
+# the last pilot before each restart word a quarter turn off instead
+DV_TESTS_SLIP_RESTART += \
+	slip_last_pilot_s32_o0:slip_first_pilot:347:+SPACING=32,+OFFSET=0,+LAST=1 \
+	slip_last_pilot_s32_o20:slip_first_pilot:348:+SPACING=32,+OFFSET=20,+LAST=1 \
+	slip_last_pilot_s64_o20:slip_first_pilot:349:+SPACING=64,+OFFSET=20,+LAST=1 \
+	slip_last_pilot_s128_o20:slip_first_pilot:350:+SPACING=128,+OFFSET=20,+LAST=1 \
+	slip_last_pilot_s32_o20_single:slip_first_pilot:351:+SPACING=32,+OFFSET=20,+POL_AVG=0,+LAST=1
 DV_TESTS_SLIP += $(DV_TESTS_SLIP_RESTART)
 
 # A lone pilot a quarter turn off with a carrier step 16 symbols after it,

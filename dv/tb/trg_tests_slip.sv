@@ -14,6 +14,8 @@ package trg_tests_slip_pkg;
     bit [31:0] lock_value = 32'h0004_0426;
     longint    status_reads;
     bit        status_polling;
+    bit        last_pilot;
+    longint    segment_start;
 
     function new(virtual trg_tb_if vif, int lanes, int latency, string name, int seed);
       super.new(vif, lanes, latency, name, seed);
@@ -622,21 +624,38 @@ package trg_tests_slip_pkg;
       if (lanes <= spacing && counts[5] == 0) fail("no word of a lone turned pilot was checked for slip flags");
     endtask
 
-    // payload from the restart word up to pilot j + 2 of each case, once its
-    // last word is out, counted as checked, not received, and turned before
-    // pilot j, up to pilot j + 1 and up to pilot j + 2
+    function longint turned_pilot(longint restart);
+      return pilot_from(symbol_of(restart, 0) - (last_pilot ? spacing : 0));
+    endfunction
+
+    // Payload around the turned pilot of each case, once its last word is
+    // out, counted as checked, not received and turned in three parts. With
+    // the first pilot turned, the payload runs from the restart word up to
+    // pilot j + 2 and the parts end at pilots j, j + 1 and j + 2. With the
+    // last pilot turned, it runs from pilot j - 2, or the restart before if
+    // later, up to the restart word, and the parts end at pilots j - 1 and j
+    // and at the restart word.
     function void check_restarts(ref longint restarts[$], input bit final_check, ref longint counts[5]);
       longint first;
       longint pilot;
+      longint from;
+      longint to;
+      longint split;
       int     turn;
       int     part;
-      while (restarts.size() > 0 &&
-             (final_check || out_words > word_of(pilot_from(symbol_of(restarts[0], 0)) + 2 * spacing) + 2)) begin
-        first = symbol_of(restarts.pop_front(), 0);
-        pilot = pilot_from(first);
-        for (longint n = first; n < pilot + 2 * spacing; n++) begin
-          if (n >= pilot && (n - pilot) % spacing == 0) continue;
-          part = n < pilot ? 2 : n < pilot + spacing ? 3 : 4;
+      while (restarts.size() > 0) begin
+        first = symbol_of(restarts[0], 0);
+        pilot = turned_pilot(restarts[0]);
+        from  = last_pilot ? pilot - 2 * spacing : first;
+        to    = last_pilot ? first : pilot + 2 * spacing;
+        if (!final_check && out_words <= word_of(to) + 2) break;
+        void'(restarts.pop_front());
+        if (from < segment_start) from = segment_start;
+        segment_start = first;
+        split = last_pilot ? pilot - spacing : pilot;
+        for (longint n = from; n < to; n++) begin
+          if ((n - pilot) % spacing == 0) continue;
+          part = n < split ? 2 : n < split + spacing ? 3 : 4;
           for (int p = 0; p < 2; p++) begin
             turn = trg_channel_symbol_turn(channel, n, p);
             counts[0]++;
@@ -644,8 +663,8 @@ package trg_tests_slip_pkg;
               counts[1]++;
             end else if (turn != 0) begin
               if (counts[2] + counts[3] + counts[4] < 8)
-                notes.push_back($sformatf("word %0d lane %0d pol %0d, symbol %0d of the restart segment: expected turn 0, got %0d",
-                                          word_of(n), n % lanes, p, n - first, turn));
+                notes.push_back($sformatf("word %0d lane %0d pol %0d, symbol %0d from the turned pilot: expected turn 0, got %0d",
+                                          word_of(n), n % lanes, p, n - pilot, turn));
               counts[part]++;
             end
           end
@@ -659,10 +678,13 @@ package trg_tests_slip_pkg;
     // restart segment comes a quarter turn off on both polarizations, and
     // every other pilot is right. The first pilot has no pilot before it to
     // be judged against, so no payload symbol from the restart word up to
-    // pilot j + 2 may come out turned.
+    // pilot j + 2 may come out turned. With LAST set the last pilot before
+    // each restart word is turned instead, and no payload symbol from pilot
+    // j - 2 up to the restart word may come out turned.
     task test_slip_first_pilot();
       int     events = 24;
       int     superframe = 32;
+      int     last = 0;
       int     placed;
       longint restart;
       longint pilot;
@@ -677,16 +699,19 @@ package trg_tests_slip_pkg;
       modes_from_plusargs();
       void'($value$plusargs("EVENTS=%d", events));
       void'($value$plusargs("SUPERFRAME=%d", superframe));
+      void'($value$plusargs("LAST=%d", last));
+      last_pilot = last != 0;
       sf_words = words_at_16(superframe);
       budget = 200000 + longint'(events) * 4 * sf_words;
       trg_channel_set_noise(channel, 26.0);
-      note_mode($sformatf(", 26 dB, superframe %0d words", sf_words));
+      note_mode($sformatf(", 26 dB, superframe %0d words, %s pilot turned", sf_words, last_pilot ? "last" : "first"));
       start_modes(lock_value, floor_value);
       await_lock(400 * 256 / lanes, "before the first restart");
+      segment_start = symbol_of(stream.words, 0);
 
       while (placed < events) begin
         restart = (stream.words / sf_words + 2) * sf_words;
-        pilot = pilot_from(symbol_of(restart, 0));
+        pilot = turned_pilot(restart);
         trg_channel_set_step(channel, pilot, PI / 2);
         trg_channel_set_step(channel, pilot + 1, -PI / 2);
 
@@ -708,13 +733,22 @@ package trg_tests_slip_pkg;
       drain();
       check_restarts(restarts, 1'b1, counts);
       note_channel(0, "stream");
-      notes.push_back($sformatf("%0d restarts, %0d payload symbols checked, %0d not received, turned %0d before the first pilot, %0d up to the second, %0d up to the third, %0d lock rises",
-                                placed, counts[0], counts[1], counts[2], counts[3], counts[4], lock_rises));
+      if (last_pilot)
+        notes.push_back($sformatf("%0d restarts, %0d payload symbols checked, %0d not received, turned %0d up to pilot j - 1, %0d up to the last pilot, %0d after it, %0d lock rises",
+                                  placed, counts[0], counts[1], counts[2], counts[3], counts[4], lock_rises));
+      else
+        notes.push_back($sformatf("%0d restarts, %0d payload symbols checked, %0d not received, turned %0d before the first pilot, %0d up to the second, %0d up to the third, %0d lock rises",
+                                  placed, counts[0], counts[1], counts[2], counts[3], counts[4], lock_rises));
       if (counts[0] == counts[1])
-        fail($sformatf("none of %0d payload symbols after the restarts was received", counts[0]));
-      if (counts[2] + counts[3] + counts[4] != 0)
-        fail($sformatf("%0d of %0d payload symbols turned after %0d restarts with a turned first pilot (%0d before it, %0d and %0d in the next two segments)",
-                       counts[2] + counts[3] + counts[4], counts[0], placed, counts[2], counts[3], counts[4]));
+        fail($sformatf("none of %0d payload symbols around the restarts was received", counts[0]));
+      if (counts[2] + counts[3] + counts[4] != 0) begin
+        if (last_pilot)
+          fail($sformatf("%0d of %0d payload symbols turned before %0d restarts with a turned last pilot (%0d and %0d in the two segments up to it, %0d after it)",
+                         counts[2] + counts[3] + counts[4], counts[0], placed, counts[2], counts[3], counts[4]));
+        else
+          fail($sformatf("%0d of %0d payload symbols turned after %0d restarts with a turned first pilot (%0d before it, %0d and %0d in the next two segments)",
+                         counts[2] + counts[3] + counts[4], counts[0], placed, counts[2], counts[3], counts[4]));
+      end
     endtask
 
     virtual task run_extra(output bit known);
