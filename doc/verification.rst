@@ -127,21 +127,21 @@ on the model of ``DV_LANES``, ``DV_TESTS_16`` on the LANES = 16 model):
      - LANES = 16 lists
      - Runs
    * - ``make test``
-     - 132
+     - 137
      - 61
-     - 193
+     - 198
    * - ``make test DV_LANES=4 DV_TESTS_16=``
-     - 132
+     - 137
      - none
-     - 132
+     - 137
    * - ``make test DV_LANES=64 DV_TESTS_16=``
-     - 133 (122 and 11 twins)
+     - 138 (127 and 11 twins)
      - none
-     - 133
+     - 138
    * - ``make test DV_LANES=256``
-     - 152
+     - 157
      - 61
-     - 213
+     - 218
 
 Full-size model
 ~~~~~~~~~~~~~~~
@@ -192,7 +192,7 @@ the ``spec_*`` and ``slip_lone_step`` runs at LANES = 64) only. The four
 LANES = 256.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
-on this model (the 152 of the current list less the 62 above) and the 61
+on this model (the 157 of the current list less the 67 above) and the 61
 LANES = 16 runs on the LANES = 16 model of the same revision. All passed
 except the known issues of that revision: the AWGN penalties of pilot-only
 mode in ``ber_awgn``, ``awgn_qpsk_pilot``, ``awgn_16qam_pilot`` and
@@ -879,6 +879,21 @@ Test plan
        polarization averaging off (``_single``) and block averaging per
        polarization (``_block``). The stream runs on until pilot j + 2 of
        the last restart is sent.
+   * - ``slip_first_pilot`` with ``+LAST=1``
+     - As above, but the last pilot before each restart word is sent a quarter
+       turn off instead. No payload symbol from pilot j - 2 of that pilot, or
+       the restart before it if later, up to the restart word may come out
+       turned. The ``slip_last_pilot`` runs take S = 32 at offsets 0 and 20,
+       S = 64 and 128 at offset 20, and polarization averaging off at S = 32
+       offset 20 (``_single``). They fail today, because pilot j - 1 is the
+       only judge of that pilot, so it stays usable. Over 24 restarts at
+       LANES = 16 and 4 every run turns all the payload after it (1,488
+       symbols at S = 32 offset 0, 528 at offset 20, 2,064 at S = 64 and 5,136
+       at S = 128) and none in the segment of pilot j - 1. The segment of the
+       pilot itself follows it from its largest step on, because the pilot
+       lies more than 3pi/8 from pilot j - 1, which turns 1,258 to 1,482 of
+       its 1,488 payload symbols at S = 32, 2,596 and 2,672 of 3,024 at S = 64
+       and 5,010 and 5,646 of 6,096 at S = 128.
    * - ``throughput``
      - Latency of every word measured apart from the scoreboard, through
        commits of estimation mode, format and spacing, and in the drain.
