@@ -706,8 +706,10 @@ earlier word than that pilot, so when pilot j + 1 disagrees with it they
 follow the first pilot. Two pilots a quarter turn apart cannot tell a wrong
 first pilot from a wrong second one, so no rule on pilots j and j + 1 alone
 avoids this. The last pilot before a restart word has pilot j - 1 as its
-only judge, because context never crosses a restart word, so the symbols
-after it up to the restart word follow it when it is wrong. A segment none of whose
+only judge, because context never crosses a restart word, so when it is
+wrong the symbols after it up to the restart word follow it, and so do
+those of its own segment from the largest step on where it lies more than
+3pi/8 from pilot j - 1. A segment none of whose
 pilots j - 2 to j + 1 is available keeps the quadrant of the unwrap with
 offset 0. Two neighbouring pilots that are both wrong can pass as a carrier
 step. The verification chapter gives the counts.

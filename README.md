@@ -168,10 +168,11 @@ run of the `make test` lists named below is in that list.
   look-ahead and two pilots a quarter turn apart cannot tell a wrong first
   pilot from a wrong second one (at LANES = 256 pilot j + 2 always lies in
   the next word).
-- A wrong last pilot before a restart word turns the payload after it up to
-  the restart word at every LANES (model, 24 commits at S = 32: 528 symbols),
-  because context never crosses a restart word, so that pilot has one judge
-  only and no test of the lists covers it.
+- The `slip_last_pilot` runs (LANES = 16 and 4) turn the payload after a
+  wrong last pilot before a restart word up to that word, and most of the
+  pilot's own segment, because context never crosses a restart word, so
+  that pilot has pilot j - 1 as its only judge and stays usable (at every
+  LANES).
 - At 8 dB and 1 MHz slip correction can still keep a segment turned past a
   pilot, about once in 10^6 segments (9 of 600 model runs of 20,000 words
   at LANES = 16, block 32 per polarization, outside the test lists),
