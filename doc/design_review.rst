@@ -73,9 +73,11 @@ Architecture review
        ``slip_lone_*`` runs: a lone turned pilot before a carrier step of
        0.45 rad at 26 dB, checked per payload symbol. The
        ``slip_first_pilot`` runs: the first pilot of a restart segment
-       turned, checked per payload symbol up to the third pilot.
-     - Pass at LANES = 16 and 4, except ``slip_first_pilot_s128_o20``
-       (known issue).
+       turned, checked per payload symbol up to the third pilot. The
+       ``slip_last_pilot`` runs: the last pilot before a restart word
+       turned, checked per payload symbol from pilot j - 2 to that word.
+     - Pass at LANES = 16 and 4, except ``slip_first_pilot_s128_o20`` and
+       the ``slip_last_pilot`` runs (known issues).
    * - 4
      - A datapath reset alone copied a half-written shadow set into the
        active set, and both resets together loaded X.
