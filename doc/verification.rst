@@ -314,45 +314,41 @@ for LANES = 256 with four times their words. It is not part of CI.
 
 The ``loop_step``, ``loop_ramp`` and ``loop_restart`` tests have no twin at
 LANES = 64. With the word counts of LANES = 256 (``make test DV_LANES=64
-DV_TESTS_16= DV_SIZED_256= DV_SELECT='loop_(step|ramp|restart)'``), ten of
-the eleven miss the 0.2 MHz tolerance. At S = 128 only every second word
-carries a slope error, and the loop takes 12,600 to 15,300 words to acquire a
-step, more than the 10,000 words that each step is given
-(``loop_step_s128_pilot`` passes with 40,000 words a step). At +/-200 MHz the
-offset equals FMAX, so the clamp pulls the mean of the noisy increment inside
-the offset, by 23 to 32 units (0.2 to 0.3 MHz) at S = 32 and 64, and by 29
-units in ``loop_step_s32_pilot`` with 20,000 words a step. Every FREQ read of
-these runs matches the model, so the tolerance, not the block, is sized for
+DV_TESTS_16= DV_SIZED_256= DV_SELECT='loop_(step|ramp|restart)'``), nine of
+the eleven miss the 0.2 MHz tolerance of 22.4 units. At S = 128 only every
+second word carries a slope error, and the loop takes 12,600 to 15,300 words
+to acquire a step, more than the 10,000 words that each step is given, so
+the five runs that reach S = 128 read 93.6 units low at 100 MHz. At
++/-200 MHz the offset equals FMAX, so the clamp pulls the mean of the noisy
+increment inside the offset, by 27 to 35 units at S = 32. The two S = 64
+``loop_step`` runs pass at 17.4 to 19.7 units. Every FREQ read of these runs
+matches the model, so the tolerance, not the block, is sized for
 LANES = 256.
 
-The figures below were measured on an earlier RTL (see Full-size model),
-with a testbench that lacks the 20 ``spec_*`` runs and the 16
-``slip_lone_step`` runs of the present list of 124.
+The figures below were measured on commit f79c303 of this RTL, whose list
+lacked the five ``slip_last_pilot`` runs of the present list, on two jobs of
+the shared 8-core machine at a load of 8 to 17.
 
 .. list-table:: ``make test DV_LANES=64 DV_TESTS_16=``
    :header-rows: 1
 
    * - Step
      - Result
-   * - 88 runs on the LANES = 64 model (the 77 of the main list other
-       than the ``spec_*`` tests, and 11 twins)
-     - 85 pass. ``ber_awgn``, ``awgn_64qam_pilot`` and
+   * - 133 runs on the LANES = 64 model (122 of the main list and 11 twins)
+     - 129 pass. ``ber_awgn``, ``awgn_64qam_pilot`` and
        ``awgn64_qpsk_pilot`` fail as known issues (pilot-only AWGN penalty
-       of 0.51, 0.69 and 0.56 dB). The latency is 36 clocks on every word
-       in every mode.
+       of 0.51, 0.69 and 0.56 dB), and ``slip_lone_down_block_joint_o21``
+       fails with one turned symbol (known issue). No run differs from the
+       model. The latency is 38 clocks on every word in every mode.
    * - Build of the LANES = 64 model, two jobs
-     - 17 min 10 s, 1,305 CPU seconds, 2.88 GB peak. Verilation takes
-       2 min 3 s at the peak and writes 499 C++ files (376 MB), and the
-       compile holds 0.86 GB with both jobs.
-   * - The 88 runs, two jobs
-     - 8 min 47 s, 779 CPU seconds, 0.18 GB a run. The longest are
-       ``seq_wrap`` (239 s) and the two ``freq64`` twins (191 s and
-       171 s).
-   * - ``make coverage DV_LANES=64 DV_TESTS_16=``
-     - Every bin, BPS combination and rotation bin. 99.1 % of the lines
-       (454 of 458) and 96.8 % of the branches (518 of 535) of ``rtl/``.
-
-The build ran on the shared 8-core machine at a load of 11 to 16.
+     - 20 min 48 s, 2,118 CPU seconds, 2.99 GB peak. Verilation takes
+       2 min 47 s at the peak and writes 503 C++ files (393 MB).
+   * - The 133 runs, two jobs
+     - 13 min 28 s, 1,324 CPU seconds, 0.19 GB a run. The longest are
+       ``seq_wrap`` (299 s) and the two ``freq64`` twins (230 s and
+       212 s).
+   * - The eleven ``loop`` runs sized for LANES = 256, two jobs
+     - 9 min 12 s, 0.18 GB a run.
 
 Mutants
 -------

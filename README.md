@@ -106,9 +106,9 @@ square QAM.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Latency | at most 32 clocks at LANES = 256, equal in all modes | 64 clocks on every word in every mode and through commits at LANES = 16 and 172 at LANES = 4. The stage functions give 32 at LANES = 256 and 38 at LANES = 64, where no model of this RTL has run | `make test`, `make test DV_LANES=4` |
+| Latency | at most 32 clocks at LANES = 256, equal in all modes | 64 clocks on every word in every mode and through commits at LANES = 16, 38 at LANES = 64 and 172 at LANES = 4. The stage functions give 32 at LANES = 256, where no model of this RTL has run | `make test`, `make test DV_LANES=64 DV_TESTS_16=`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 16 (192 runs) and LANES = 4 (131 runs) outside the known issues, and at LANES = 256 (90 runs) and LANES = 64 (88 runs) on earlier RTL, before the current slip correction, latency, commit and reset changes | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 16 (192 runs) and LANES = 4 (131 runs) outside the known issues, 133 runs at LANES = 64 (commit f79c303, before the `slip_last_pilot` runs), and 90 runs at LANES = 256 on earlier RTL, before the current slip correction, latency, commit and reset changes | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 on earlier RTL. Blind on this RTL at LANES = 16: 0.171 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.032 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
@@ -133,7 +133,7 @@ square QAM.
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 46 s on 8 cores shared with a synthesis and a layout (6.0 GB peak), of which `make test` and `make test-unit` 460 s, `make test DV_LANES=4` 107 s, `make mutants` 557 s and `make lint` 709 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
-| LANES = 64 model build and list | reported | build 17 min 10 s at 2.88 GB peak, 88 runs in 8 min 47 s, both on two jobs of a shared 8-core machine, on the RTL before the current slip, commit and reset changes (the list now holds 106 runs) | `make test DV_LANES=64 DV_TESTS_16=` |
+| LANES = 64 model build and list | reported | build 20 min 48 s at 2.99 GB peak, 133 runs in 13 min 28 s, both on two jobs of a shared 8-core machine (commit f79c303) | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
 
@@ -252,7 +252,12 @@ run of the `make test` lists named below is in that list.
   because in blind mode a step from joint to per-polarization averaging, or
   with block averaging from a window of 64 to 16, gives the same output for
   that superframe as the set before, as in the model.
-- At LANES = 64, outside CI, ten of the eleven `loop_step`, `loop_ramp` and
+- `slip_lone_down_block_joint_o21` fails at LANES = 64 (outside CI) with
+  one payload symbol of 8,928 turned, 13 symbols after a lone turned pilot
+  and 3 before the carrier step, where the block average spans the step and
+  the symbol is decided to the neighbouring inner point that is also its
+  quarter turn, as in the model (not traced further).
+- At LANES = 64, outside CI, nine of the eleven `loop_step`, `loop_ramp` and
   `loop_restart` runs miss the 0.2 MHz tolerance with the word counts of
   LANES = 256, because S = 128 acquires a step in more words there and the
   clamp at FMAX biases the noisy increment at +/-200 MHz, as in the model.
