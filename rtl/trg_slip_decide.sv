@@ -29,31 +29,74 @@ module trg_slip_decide
   localparam int BEHIND = 2;
   localparam int AHEAD = 3;
   localparam int NSEQ = BEHIND + NSLOT + AHEAD;
+  localparam int NLATER = NSLOT + AHEAD;
+  localparam int LATER_W = $clog2(NLATER + 1);
 
-  pilot_t [BEHIND-1:0]           context_pilot;
-  logic   [       1:0]           offset_context;
-  logic   [       1:0]           offset_start;
-  logic   [    LOOK:0]           seen;
-  pilot_t [  NSEQ-1:0]           seq;
-  logic   [  NSEQ-2:0]           apart;
-  logic   [  NSEQ-3:0]           apart_two;
-  logic   [  NSEQ-1:0]           usable;
-  logic   [   NSLOT:0][PH_W-1:0] middle;
-  logic   [   NSLOT:0][PH_W-1:0] chosen;
-  logic   [   NSLOT:0]           split;
-  logic   [ NSLOT-1:0]           in_word;
-  logic   [ NSLOT-1:0][     1:0] offset_before;
-  pilot_t [BEHIND-1:0]           context_next;
-  logic   [       1:0]           offset_end;
+  pilot_t [ BEHIND-1:0]           context_pilot;
+  logic   [        1:0]           offset_context;
+  logic   [        1:0]           offset_start;
+  pilot_t [ NLATER-1:0]           later;
+  logic   [LATER_W-1:0]           later_count;
+  logic                           later_seen;
+  logic                           newest_seen;
+  pilot_t [   NSEQ-1:0]           seq;
+  logic   [   NSEQ-2:0]           apart;
+  logic   [   NSEQ-3:0]           apart_two;
+  logic   [   NSEQ-1:0]           usable;
+  logic   [    NSLOT:0][PH_W-1:0] middle;
+  logic   [    NSLOT:0][PH_W-1:0] chosen;
+  logic   [    NSLOT:0]           split;
+  logic   [  NSLOT-1:0]           in_word;
+  logic   [  NSLOT-1:0][     1:0] offset_before;
+  pilot_t [ BEHIND-1:0]           context_next;
+  logic   [        1:0]           offset_end;
 
   assign offset_start = restart ? 2'd0 : offset_context;
 
-  // visibility of the look-ahead words from this one
-  assign seen[0] = 1'b1;
+  // The window moves by one word every clock, so the pilots of words 1 to LOOK - 1 are gathered
+  // and registered a clock earlier, as words 2 to LOOK seen from word 1. This keeps the gather
+  // off the path to the references. Word 1 and the cut after word 0 are therefore not read.
+  if (LOOK > 1) begin : g_later
+    pilot_t [ NLATER-1:0] later_next;
+    logic   [LATER_W-1:0] later_count_next;
+    logic                 later_seen_next;
 
-  for (genvar ahead = 1; ahead <= LOOK; ahead++) begin : g_seen
-    assign seen[ahead] = seen[ahead-1] & ~cut[ahead-1];
+    always_comb begin
+      logic [LATER_W:0] count;
+      later_next = '0;
+      count = '0;
+      later_seen_next = 1'b1;
+      for (int ahead = 2; ahead <= LOOK; ahead++) begin
+        later_seen_next = later_seen_next & ~cut[ahead-1];
+        for (int slot = 0; slot < NSLOT; slot++) begin
+          for (int entry = 0; entry < NLATER; entry++) begin
+            if (NPILOT_W'(slot) < npilot[ahead] && entry == int'(count) + slot) begin
+              later_next[entry] = '{
+                  avail: later_seen_next & pass[ahead][slot],
+                  phase: phase[ahead][slot]
+              };
+            end
+          end
+        end
+        if (int'(count) + int'(npilot[ahead]) >= NLATER) count = (LATER_W + 1)'(NLATER);
+        else count = count + (LATER_W + 1)'(npilot[ahead]);
+      end
+      later_count_next = LATER_W'(count);
+    end
+
+    always_ff @(posedge clk) begin
+      later       <= later_next;
+      later_count <= later_count_next;
+      later_seen  <= later_seen_next;
+    end
+  end else begin : g_no_later
+    assign later       = '0;
+    assign later_count = '0;
+    assign later_seen  = 1'b1;
   end
+
+  // the newest word is seen when no cut lies before it
+  assign newest_seen = later_seen & ~cut[LOOK-1];
 
   // A pilot is available when it passes the floor and is seen from this word. The pilots before
   // the word belong to it unless it starts a restart segment.
@@ -69,15 +112,18 @@ module trg_slip_decide
       end
     end
     count = BEHIND + int'(npilot[0]);
-    for (int ahead = 1; ahead <= LOOK; ahead++) begin
-      for (int slot = 0; slot < NSLOT; slot++) begin
-        for (int entry = BEHIND; entry < NSEQ; entry++) begin
-          if (NPILOT_W'(slot) < npilot[ahead] && entry == count + slot) begin
-            seq[entry] = '{avail: seen[ahead] & pass[ahead][slot], phase: phase[ahead][slot]};
-          end
+    for (int index = 0; index < NLATER; index++) begin
+      for (int entry = BEHIND; entry < NSEQ; entry++) begin
+        if (entry == count + index) seq[entry] = later[index];
+      end
+    end
+    count = count + int'(later_count);
+    for (int slot = 0; slot < NSLOT; slot++) begin
+      for (int entry = BEHIND; entry < NSEQ; entry++) begin
+        if (NPILOT_W'(slot) < npilot[LOOK] && entry == count + slot) begin
+          seq[entry] = '{avail: newest_seen & pass[LOOK][slot], phase: phase[LOOK][slot]};
         end
       end
-      count = count + int'(npilot[ahead]);
     end
   end
 
