@@ -649,8 +649,11 @@ and a scan across the lanes of a group.
      - Lane counts and places against the largest step, open-segment context
      - None
    * - 4 to 1 + LOOK
-     - Look-ahead views and lane results
-     - None
+     - Look-ahead views and lane results, and at stage 1 + LOOK the
+       pilots of the look-ahead words after the next one, gathered a clock
+       early (below LANES = 256 only)
+     - None at LANES = 256. Below it, the gather of those pilots in stream
+       order, which at LANES = 16 spans 15 words
    * - 2 + LOOK
      - Nearest quarter turns and reference flag of every lane, pilot offsets,
        the group parts for the count stage, pilot context
