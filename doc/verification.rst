@@ -1176,11 +1176,12 @@ a plain signed vector. The other part-selects of signed typedef variables
 (in trg_bps_lane, trg_comp_group and trg_pilot_est) go to targets of their
 own width or reduce to one bit, and only this test exercises them.
 
-The figures below are of an earlier RTL, which differs from this RTL in the
-commit rule, slip correction and latency. ``make gate`` took 52 min 38 s with
-the default ``SYN_CORES`` and no ``-j``, on an 8-core machine that also ran
-``.ci/run`` and unit synthesis, at a peak of 7.7 GB (the Icarus build).
-Times below are wall clock with peak resident memory.
+The figures below are of commit 45aded0, whose RTL differs from this one
+only in the early pilot gather of trg_slip_decide, which changes no output
+on any clock. ``make gate`` took 1 h 57 min with the default ``SYN_CORES``
+and no ``-j``, on an 8-core machine that also ran a layout and simulations,
+at a peak of 7.9 GB (the Icarus build). Times below are wall clock with peak
+resident memory.
 
 .. list-table::
    :header-rows: 1
@@ -1189,26 +1190,27 @@ Times below are wall clock with peak resident memory.
    * - Step
      - Result
    * - ``make gate-synth``
-     - 717,350 cells, 105,805 um2. 1,274 s, peak 4.5 GB.
+     - 739,822 cells, 109,344 um2. 2,647 s, peak 4.5 GB.
    * - Conversion to plain units
-     - 19 units and the top. 244 s, peak 5.6 GB (part of ``make gate-test``).
+     - 16 units and the top. 1,684 s, peak 5.6 GB (part of
+       ``make gate-test``).
    * - ``make gate-test``
      - Passes. All 96 words come out in their cycles and match the model in
        data, pilot marks, superframe starts, lock and slip flags (12 words
        with pilot marks, 32 locked, 2 with slip flags), and 18 reads and 11
-       writes complete as expected. The unit libraries take about 1,430 s of
-       Verilator one after the other, the largest (trg_bps_window) 457 s at
-       a peak of 2.6 GB, and the run under 3 s. ``gate_test_fault`` fails as
+       writes complete as expected. The unit libraries take 2,286 s of
+       Verilator one after the other, the largest (trg_bps_window) 524 s at
+       a peak of 2.6 GB, and the run under 4 s. ``gate_test_fault`` fails as
        planted, with all 96 words wrong.
    * - ``make gate-reset``
      - Passes on the same netlist. Every control output is 0 or 1 in all
-       192 cycles after reset. The Icarus build takes 80 s at a peak of
-       7.7 GB.
+       194 cycles after reset. The Icarus build takes 178 s at a peak of
+       7.9 GB.
    * - ``gate_no_reset``
-     - Fails as planted, with unknown outputs in 165 of 192 cycles.
+     - Fails as planted, with unknown outputs in 167 of 194 cycles.
    * - ``make gate-test-rtl``
      - Passes. All 96 words match, and 18 reads and 11 writes complete as
-       expected. The target takes 81 s at a peak of 0.5 GB.
+       expected. The target takes 161 s at a peak of 0.5 GB.
        ``gate_rtl_fault`` fails as planted, with all 96 words wrong.
 
 Results

@@ -131,7 +131,7 @@ square QAM.
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (502 of 513), 95.5 % of branches (533 of 558) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 46 s on 8 cores shared with a synthesis and a layout (6.0 GB peak), of which `make test` and `make test-unit` 460 s, `make test DV_LANES=4` 107 s, `make mutants` 557 s and `make lint` 709 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
-| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 717,350-cell netlist of the RTL before the current commit rule, slip correction and latency (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 192 cycles after reset from X (Icarus, same netlist) | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
+| Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 739,822-cell netlist (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 194 cycles after reset from X (Icarus, same netlist), on commit 45aded0, whose RTL differs only in the early pilot gather of trg_slip_decide, which changes no output | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
 | LANES = 64 model build and list | reported | build 20 min 48 s at 2.99 GB peak, 133 runs in 13 min 28 s, both on two jobs of a shared 8-core machine (commit f79c303) | `make test DV_LANES=64 DV_TESTS_16=` |
 
