@@ -350,7 +350,10 @@ extractions, which trg_slip reads.
      - ``make synth SYN_UNITS=trg_csr``
 
 Every unit is synthesized and timed on its own, so the command of a row
-gives the same figures. trg_comp meets the clock with about 4,650 cells per
+gives the same figures. The trg_slip row is of commit 45aded0. At
+LANES = 256 the look-ahead is one word, so the early pilot gather of
+trg_slip_decide in this RTL leaves the gather of that word on the decision
+clock as before, and the unit has not been synthesized again at that size. trg_comp meets the clock with about 4,650 cells per
 lane and polarization. Total negative slack is zero in every unit. The worst
 paths are these:
 
@@ -1054,15 +1057,15 @@ is taken at WC and hold slack at BC and WC, on the final design.
      - 12,666 MB
      - output register
      - ``make pnr UNIT=trg_ingress SYN_CORES=6``
-   * - trg_slip, RTL before the current slip correction
+   * - trg_slip, commit 45aded0 (before the early pilot gather)
      - 16
-     - 21,360
-     - 91.1
-     - 26.2
-     - 48.3
+     - 42,776
+     - -149.9 (miss)
+     - 17.6
+     - 40.3
      - 0
-     - 0:34:06
-     - 8,924 MB
+     - 2:21:32
+     - 14,973 MB
      - output register
      - ``make pnr UNIT=trg_slip SYN_CORES=8``
    * - trg_interp
@@ -1104,8 +1107,9 @@ The port delays column names the reference of each run. Every unit ran
 with the constraint file of this revision. trg_csr, trg_ingress,
 trg_pilot_est and trg_fo_track ran on the RTL of this revision. trg_comp ran
 on the RTL before it rotated by the index of trg_slip after the slip
-decision, and trg_slip on the RTL before the current slip correction, and
-neither layout has been repeated.
+decision, and its layout has not been repeated. trg_slip ran on commit
+45aded0, before trg_slip_decide gathered the look-ahead pilots a clock
+early, and has not been laid out since.
 
 trg_pilot_est, on six cores of a machine shared with simulations and
 syntheses, routed every one of its 30,878 nets with no DRC violation and met
@@ -1119,10 +1123,21 @@ met setup by +887.2 ps at BC. Its placement gave 28,878 cells (5,814 um2)
 and clock tree synthesis 29,870 (6,129 um2). The run took 1 h 20 min on six
 cores of a machine shared with simulations and syntheses.
 
-trg_slip, on the RTL before the current slip correction and on eight cores of a
-machine shared with simulations, routed every one of its 20,277 signal nets with no DRC
-violation and met setup by +976.6 ps at BC. After clock tree synthesis its
-hold repair found no violation.
+trg_slip at commit 45aded0, on eight cores of a machine shared with
+simulations and the gate-level flow, routed every one of its 40,879 nets
+with no DRC violation, met hold at both corners and setup by +846.5 ps at
+BC, and missed setup at WC by 149.9 ps (TNS -8,351 ps). Placement gave
+41,887 cells (6,458 um2) at -163.4 ps, and the repair after clock tree
+synthesis reached -154.9 ps. The failing paths run from the look-ahead views
+(``view_pipe``) through the pilot gather of trg_slip_decide, the usable
+pilots and references, to the slip counts and the quadrant groups. At
+LANES = 16 the look-ahead spans 16 words with one pilot slot each, so the
+gather of the pilots in stream order is a chain over 15 words that does not
+exist at LANES = 256. trg_slip_decide now gathers the pilots of the
+look-ahead words after the next one a clock early, which changes no output,
+and ``make synth SYN_UNITS=trg_slip SYN_LANES=16`` gives +186.7 ps (46,389 cells) before
+placement on this RTL (-496.2 ps on commit 45aded0). Detailed routing took
+the peak of the run.
 
 trg_comp at LANES = 4 routed every one of its 49,507 nets with no DRC
 violation and met setup by +962.6 ps at BC. Placement gave 50,892 cells

@@ -117,7 +117,8 @@ square QAM.
 | Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16, polarization averaging on. With it off the miss in the known issues | `make perf PERF_LANES=16 PERF_SELECT=slips` |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
-| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +203, trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +203 (commit 45aded0), trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
+| Slack of trg_slip at the slow corner before placement, LANES = 16 (the layout size) | positive | +186.7 ps, TNS 0, 46,389 cells (-496.2 ps on commit 45aded0) | `make synth SYN_UNITS=trg_slip SYN_LANES=16` |
 | Slack of trg_interp at the slow corner before placement, LANES = 4 (the layout size) | positive | +556.5 ps, TNS 0, 93,335 cells | `make synth SYN_UNITS=trg_interp SYN_LANES=4` |
 | Cells at LANES = 256 | reported | trg_ingress 180,493, trg_pilot_est 286,321, trg_fo_track 154,071, trg_interp 3,651,203 (14,263 per lane), trg_slip 558,296, trg_comp 2,379,640, trg_csr 9,061 | `make synth SYN_UNITS=<unit>` |
 | trg_bps cells per lane-phase, LANES = 256 | about 200, at most 400 | about 1,528 (miss): group 775, window 583 and argmin 146 through the flow, glue 24 by plain Yosys with the commands of `make synth-bps-glue` | `make synth SYN_UNITS="trg_bps_group trg_bps_window trg_bps_pick" SYN_LANES=256`, `make synth-bps-glue` |
@@ -125,7 +126,7 @@ square QAM.
 | Layout of trg_pilot_est, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +168.5 ps (WC), hold +25.3 ps (BC) and +50.9 ps (WC), 32,159 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_pilot_est SYN_CORES=6` |
 | Layout of trg_fo_track, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +544.1 ps (WC), hold +19.5 ps (BC) and +47.1 ps (WC), 17,550 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register | `make pnr UNIT=trg_fo_track SYN_CORES=8` |
 | Layout of trg_ingress, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +54.5 ps (WC), hold +18.9 ps (BC) and +49.1 ps (WC), 29,870 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 1 h 20 min at 12.7 GB peak on 6 cores | `make pnr UNIT=trg_ingress SYN_CORES=6` |
-| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +91.1 ps (WC), hold +26.2 ps (BC) and +48.3 ps (WC), 21,360 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip correction | `make pnr UNIT=trg_slip SYN_CORES=8` |
+| Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup -149.9 ps at WC (miss) and +846.5 ps at BC, hold +17.6 ps (BC) and +40.3 ps (WC), 42,776 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 2 h 22 min at 15.0 GB peak on 8 shared cores, on commit 45aded0 (before the early pilot gather of trg_slip_decide) | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip correction and latency | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
 | Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (502 of 513), 95.5 % of branches (533 of 558) | `make coverage` |
@@ -196,11 +197,12 @@ run of the `make test` lists named below is in that list.
   right, because the joint reference does not follow that phase, so
   `rotation_sweep_blind`, which sweeps that phase over +/-pi/4, has a BER of
   1.75e-2 at LANES = 16 (`make test`) against its limit of 2e-2.
-- The layouts of trg_slip and trg_comp and `make gate` have not been
-  repeated on this RTL, which changed both units, because the machine runs
-  one full-size job at a time: the LANES = 256 syntheses and a LANES = 256
-  model build ran first, and the trg_slip layout, started after them, was
-  still in detailed routing when this revision was submitted.
+- The layout of trg_slip misses setup at WC by 149.9 ps and is of commit
+  45aded0, because its pilot gather in trg_slip_decide spans the 16-word
+  look-ahead of LANES = 16 in one clock. This RTL gathers those pilots a
+  clock early (+186.7 ps before placement) and has not been laid out, nor
+  has trg_comp since it rotates after the slip decision, because the
+  machine runs one layout at a time and each takes over two hours.
 - The interface chapter's outcome for an LFSR_TAPS write that breaks the
   APB4 protocol is not modelled or tested, because the model and the
   testbench keep to the protocol.
