@@ -54,9 +54,10 @@ Architecture review
        No ``make synth`` figure for the whole trg_bps. trg_interp and
        trg_comp are large as well (14,263 and 9,295 cells per lane).
        ``make pnr`` has passed for trg_csr, trg_ingress, trg_pilot_est and
-       trg_fo_track, and for trg_slip and trg_comp on the RTL before the
-       current slip correction. It has not run for trg_interp and trg_bps
-       (known issue).
+       trg_fo_track, and for trg_comp on the RTL before the current slip
+       correction. trg_slip at commit 45aded0 misses setup at WC by
+       149.9 ps, and this RTL has not been laid out. It has not run for
+       trg_interp and trg_bps (known issues).
    * - 3
      - QPSK at 7.3 dB: a lone wrong pilot declared a slip and turned about S
        symbols. In pilot and BPS mode every declared slip was false.
