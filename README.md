@@ -160,9 +160,10 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- The four `slip_outlived256_8db` runs are listed at LANES = 256, because
-  no LANES = 256 model of this RTL has been run (the one built is of a
-  revision before the final angle rule).
+- The four `slip_outlived256_8db` runs are listed at LANES = 256, and the
+  six other `slip_outlived256` runs and the `slip_first_pilot` and
+  `slip_last_pilot` runs have not run there, because no LANES = 256 model
+  of this RTL has been run.
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
   a wrong first pilot of a restart segment in the words before the word of
   that pilot, because below LANES = 256 pilot j + 2 lies beyond their
