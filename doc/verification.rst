@@ -246,13 +246,14 @@ are checked as well.
 
    * - Step
      - Result
-   * - 131 runs on the LANES = 4 model
-     - 3 are listed in ``dv/known_failures.txt`` at this size:
-       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty) and
-       ``slip_first_pilot_s128_o20``.
+   * - 138 runs on the LANES = 4 model
+     - 9 are listed in ``dv/known_failures.txt`` at this size:
+       ``ber_awgn`` and ``awgn_64qam_pilot`` (pilot-only AWGN penalty),
+       ``slip_first_pilot_s128_o20``, ``slip_outlived_block32_pol_single``
+       and the five ``slip_last_pilot`` runs.
    * - Build of the LANES = 4 model and the runs, 8 cores shared with a
-       synthesis
-     - 107 s
+       LANES = 256 model build
+     - 112 s
 
 Turned segments past the next pilot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -470,8 +471,8 @@ M15 equivalent and waived M11.
 
    * - Machine
      - Wall time
-   * - 8 cores shared with a synthesis and a layout (``MUTANT_JOBS=8``)
-     - 557 s
+   * - 8 cores shared with a LANES = 256 model build (``MUTANT_JOBS=8``)
+     - 495 s
    * - 2 cores pinned with ``taskset`` on an 8-core machine loaded with a
        layout run (``MUTANT_JOBS=2``), earlier RTL with 43 rows
      - 1,359 s
@@ -1618,7 +1619,7 @@ Verilator merges across units), and lists every point never reached in
        fails when one is gone, so the exclusion follows edits.
 
 ``make test`` followed by ``make coverage`` in ``.ci/run`` gave these
-figures at LANES = 16 over the 192 runs of the regression, the four listed
+figures at LANES = 16 over the 199 runs of the regression, the ten listed
 as known failures left out.
 
 .. list-table:: Code coverage of ``rtl/``
@@ -1643,8 +1644,8 @@ as known failures left out.
      - 98 of 98 (100.0 %)
      - 94 of 102 (92.2 %)
    * - trg_slip
-     - 132 of 138 (95.7 %)
-     - 126 of 132 (95.5 %)
+     - 138 of 144 (95.8 %)
+     - 130 of 136 (95.6 %)
    * - trg_comp
      - 41 of 42 (97.6 %)
      - 24 of 26 (92.3 %)
@@ -1655,8 +1656,8 @@ as known failures left out.
      - 7 of 7 (100.0 %)
      - 10 of 10 (100.0 %)
    * - Total
-     - 502 of 513 (97.9 %)
-     - 533 of 558 (95.5 %)
+     - 508 of 519 (97.9 %)
+     - 537 of 562 (95.6 %)
 
 The 36 points not reached fall into these groups:
 

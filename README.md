@@ -108,7 +108,7 @@ square QAM.
 |---|---|---|---|
 | Latency | at most 32 clocks at LANES = 256, equal in all modes | 64 clocks on every word in every mode and through commits at LANES = 16, 38 at LANES = 64 and 172 at LANES = 4. The stage functions give 32 at LANES = 256, where no model of this RTL has run | `make test`, `make test DV_LANES=64 DV_TESTS_16=`, `make test DV_LANES=4` |
 | Throughput | 512 symbols in and out on every valid clock | met in every test at LANES = 256, 64, 16 and 4, including commits and gaps | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
-| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 16 (192 runs) and LANES = 4 (131 runs) outside the known issues, 133 runs at LANES = 64 (commit f79c303, before the `slip_last_pilot` runs), and 90 runs at LANES = 256 on earlier RTL, before the current slip correction, latency, commit and reset changes | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
+| Bit-true match with the C model | every symbol, mark, flag and register read | every test at LANES = 16 (199 runs) and LANES = 4 (138 runs) outside the known issues, 133 runs at LANES = 64 (commit f79c303, before the `slip_last_pilot` runs), and 90 runs at LANES = 256 on earlier RTL, before the current slip correction, latency, commit and reset changes | `make test DV_LANES=256`, `make test DV_LANES=64`, `make test`, `make test DV_LANES=4` |
 | Frequency steps to 0, +/-100, +/-200 MHz, phase noise off, S = 32, 64, 128, every estimation mode | FREQ within 0.2 MHz over the last 256 words | within 0.074 MHz in all 7 runs at LANES = 256, and ramps and restarts pass | `make test DV_LANES=256` (`loop_*`) |
 | RSNR cost, DP-16QAM, 100 kHz, S = 32, 0 ps/nm, 10^6 symbols per point | at most 0.3 dB | 0.129 dB pilot and BPS, 0.166 dB blind, 0.515 dB pilot-only (miss), LANES = 256 on earlier RTL. Blind on this RTL at LANES = 16: 0.171 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.032 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
@@ -129,9 +129,9 @@ square QAM.
 | Layout of trg_slip, LANES = 16 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup -149.9 ps at WC (miss) and +846.5 ps at BC, hold +17.6 ps (BC) and +40.3 ps (WC), 42,776 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, 2 h 22 min at 15.0 GB peak on 8 shared cores, on commit 45aded0 (before the early pilot gather of trg_slip_decide) | `make pnr UNIT=trg_slip SYN_CORES=8` |
 | Layout of trg_comp, LANES = 4 | setup and hold met at WC and BC, every net routed, no DRC violation from the router | setup +90.4 ps (WC), hold +19.0 ps (BC) and +42.5 ps (WC), 52,968 cells, 0 router DRC violations, no unrouted net, port delays referenced to an output register, on the RTL before the current slip correction and latency | `make pnr UNIT=trg_comp SYN_CORES=8` |
 | Functional coverage | every bin | all 35 bins, all 144 BPS combinations and all 48 rotation bins | `make coverage` |
-| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (502 of 513), 95.5 % of branches (533 of 558) | `make coverage` |
+| Code coverage of `rtl/`, LANES = 16, exclusions in the verification chapter | 90 % of lines and branches | 97.9 % of lines (508 of 519), 95.6 % of branches (537 of 562) | `make coverage` |
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
-| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 18 min 46 s on 8 cores shared with a synthesis and a layout (6.0 GB peak), of which `make test` and `make test-unit` 460 s, `make test DV_LANES=4` 107 s, `make mutants` 557 s and `make lint` 709 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
+| CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min 58 s on 8 cores shared with a LANES = 256 model build (6.0 GB peak), of which `make test` and `make test-unit` 409 s, `make test DV_LANES=4` 112 s, `make mutants` 495 s and `make lint` 570 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 739,822-cell netlist (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 194 cycles after reset from X (Icarus, same netlist), on commit 45aded0, whose RTL differs only in the early pilot gather of trg_slip_decide, which changes no output | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
 | LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
 | LANES = 64 model build and list | reported | build 20 min 48 s at 2.99 GB peak, 133 runs in 13 min 28 s, both on two jobs of a shared 8-core machine (commit f79c303) | `make test DV_LANES=64 DV_TESTS_16=` |
