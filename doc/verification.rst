@@ -147,11 +147,10 @@ Full-size model
 ~~~~~~~~~~~~~~~
 
 ``make build-256`` builds the LANES = 256 model, and
-``make test DV_LANES=256`` runs the main list on it. The model that gave the
-figures below is of an earlier RTL, which differs from this RTL in slip
-correction, the fine index of pilot lanes, the commit and the register file
-reset. Its build took these resources, measured with ``/usr/bin/time`` on a
-shared 8-core machine:
+``make test DV_LANES=256`` runs the main list on it. The build of this RTL
+and testbench (commit 4dc970a) took these resources, measured with
+``/usr/bin/time`` with eight jobs on an 8-core machine that ran ``.ci/run``
+beside it:
 
 .. list-table::
    :header-rows: 1
@@ -159,20 +158,20 @@ shared 8-core machine:
    * - Step
      - Wall time
      - Peak memory
-   * - Verilation, 6 threads (1,306 C++ files, 1.98 GB of source)
-     - 11 min 33 s
-     - 11.3 GB
-   * - C++ compile, 6 jobs
-     - about 60 min
-     - about 1.5 GB a job
+   * - Verilation, 8 threads (1,340 C++ files)
+     - 13 min 27 s
+     - 11.7 GB
    * - Whole build
-     - 1 h 12 min
-     - 11.6 GB
+     - 32 min 14 s
+     - 12.0 GB
 
 A test on this model takes about 0.3 GB. Half of the generated code is that
 of ``trg_bps_lane``, which Verilator writes once for every instance.
 
-The model also differs from this RTL in two further places. In the model the
+The model of this revision has run only the slip runs below. The list
+figures after them come from the model of an earlier RTL, which differs from
+this one in slip correction, the fine index of pilot lanes, the commit, the
+register file reset and the latency, and in two further places. In that model the
 argument of the slicer error in ``trg_bps_lane`` is declared with a signed
 typedef (see Gate-level simulation), where this RTL has a plain signed
 vector. The two forms differ in how the synthesis front end reads a
@@ -188,8 +187,15 @@ in its testbench, whose throughput tests do not wait one superframe and the
 latency after each commit, so these have run at LANES = 16 and 4 (and all but
 the ``spec_*`` and ``slip_lone_step`` runs at LANES = 64) only. The ten
 ``slip_outlived256`` runs, which are sized for LANES = 256, and the
-``slip_first_pilot`` and ``slip_last_pilot`` runs are not in it either and
-have not run at LANES = 256.
+``slip_first_pilot`` and ``slip_last_pilot`` runs are not in it either.
+
+On the model of this revision, ``make test DV_LANES=256 DV_TESTS_16=
+DV_SELECT='^slip_(outlived256|first_pilot|last_pilot)'`` ran 24 runs in
+5 min with eight jobs. The ten ``slip_outlived256`` runs keep no segment
+turned past a pilot (at most one turned segment a run), the nine
+``slip_first_pilot`` runs pass, ``slip_first_pilot_s128_o20`` included, and
+the five ``slip_last_pilot`` runs fail as listed. No run differs from the
+model. The rest of the list has not run on this model.
 
 With that testbench ``make test DV_LANES=256`` ran 90 runs of the main list
 on this model (the 157 of the current list less the 67 above) and the 61

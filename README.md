@@ -114,7 +114,7 @@ square QAM.
 | Quantization loss against the double model, 100 kHz, 0 ps/nm | within 0.15 dB | 0.049 dB pilot and BPS, 0.027 dB blind, 0.041 dB pilot-only (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.032 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=rsnr_blind` |
 | Quantization loss against the double model, 1 MHz, 10,000 ps/nm | within 0.15 dB | 0.059 dB pilot and BPS, 0.028 dB blind (LANES = 256, earlier RTL). Blind on this RTL at LANES = 16: 0.030 dB | `make perf PERF_LANES=256`, `make perf PERF_LANES=16 PERF_SELECT=qloss_blind` |
 | AWGN penalty at BER 1e-2, phase noise off | at most 0.3 dB | at LANES = 256, pilot and BPS QPSK 0.120, 16QAM 0.141 and 64QAM 0.237 dB, blind QPSK 0.147, 16QAM 0.169 and 64QAM 0.117 dB, pilot-only QPSK 0.566, 16QAM 0.525 and 64QAM 0.650 dB (miss). Blind 64QAM over seeds 318 to 325 at LANES = 16: 0.123 to 0.736 dB (miss on four). Blind on this RTL at LANES = 16: QPSK 0.248, 16QAM 0.203 and 64QAM 0.496 dB (seed 318, miss) | `make perf PERF_LANES=256`, `make test DV_LANES=256` (`awgn_*_pilot`), `make perf PERF_LANES=16 PERF_SELECT=awgn_64qam_blind`, `make perf PERF_LANES=16 PERF_SELECT='awgn_(qpsk\|16qam\|64qam)_blind:'` |
-| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16, polarization averaging on. With it off the miss in the known issues | `make perf PERF_LANES=16 PERF_SELECT=slips` |
+| Slips at 8 dB, 1 MHz, DP-16QAM, every averaging mode, 10^6 symbols | reported, none outliving the next pilot | none in pilot and BPS mode, and in blind mode 52 (block 64, joint) to 8,127 (sliding 16, per polarization) slips, with 0 or 1 turned segment and none past a pilot in every mode, LANES = 16, polarization averaging on. With it off the miss in the known issues. At LANES = 256 the ten `slip_outlived256` runs of seven blind modes (400 words each) keep no turn past a pilot | `make perf PERF_LANES=16 PERF_SELECT=slips`, `make test DV_LANES=256` (`slip_outlived256_*`) |
 | Quantization loss of the BPS widths, C models, DP-16QAM, S = 32 | within 0.15 dB | 0.045 dB pilot and BPS, 0.033 dB blind (64QAM 0.10 dB) | `make qloss` |
 | Pilot-only AWGN penalty, double and bit-true C models, LANES = 256, S = 32 | bit-true within 0.15 dB of double | with averaging QPSK 0.544/0.549, 16QAM 0.471/0.507 and 64QAM 0.503/0.616 dB, without it 1.114/1.122, 0.910/0.951 and 0.943/1.071 dB | `make pilot-noise` |
 | Slack at the slow corner before placement, LANES = 256 | positive | trg_ingress +273, trg_pilot_est +652, trg_fo_track +797, trg_interp +542, trg_slip +203 (commit 45aded0), trg_comp +445, trg_csr +817 ps, and of trg_bps the group module +245, the window module +193 and the argmin module +882 ps, the whole unit not timed | `make synth SYN_UNITS=<unit>` (table in the physical design chapter) |
@@ -133,7 +133,7 @@ square QAM.
 | Mutants of the tested units | every row killed or settled, at most two waived | 42 rows: 40 killed, 1 proved equivalent by SymbiYosys (M15), 1 waived as equivalent (M11). M32 is killed by `slip_step_edge`, and M17 at LANES = 32 | `make mutants` |
 | CI time, `.ci/run` from a clean clone, empty HOME | half an hour on 8 cores, inside 120 minutes on 2 | 16 min 58 s on 8 cores shared with a LANES = 256 model build (6.0 GB peak), of which `make test` and `make test-unit` 409 s, `make test DV_LANES=4` 112 s, `make mutants` 495 s and `make lint` 570 s. Not measured on 2 cores with the LANES = 256 lint in `make lint` | `.ci/run` |
 | Gate level, top at LANES = 4 | one top-level test on the netlist, every control output known after reset from X | the vector test passes on the 739,822-cell netlist (96 words with data, marks and flags, 18 reads and 11 writes, Verilator), and every control output known in all 194 cycles after reset from X (Icarus, same netlist), on commit 45aded0, whose RTL differs only in the early pilot gather of trg_slip_decide, which changes no output | `make gate-test`, `make gate-reset`, `make gate-test-rtl` |
-| LANES = 256 model build | reported | 1 h 16 min, 12.0 GB peak (12 min of verilation on 2 threads at 11.7 GB), 8-core machine shared with simulations and CI, on a revision of this change before its final angle rule | `make build-256` |
+| LANES = 256 model build | reported | 32 min 14 s, 12.0 GB peak (13 min 27 s of verilation on 8 threads at 11.7 GB), 8 jobs on an 8-core machine shared with `.ci/run`, on the RTL and testbench of this revision (commit 4dc970a) | `make build-256` |
 | LANES = 64 model build and list | reported | build 20 min 48 s at 2.99 GB peak, 133 runs in 13 min 28 s, both on two jobs of a shared 8-core machine (commit f79c303) | `make test DV_LANES=64 DV_TESTS_16=` |
 
 ## Known issues
@@ -160,17 +160,13 @@ run of the `make test` lists named below is in that list.
   carrier lies up to pi/64 from the nearest of the 16 blind test angles,
   which costs 0.11 to 1.10 dB at any lane count (`make blind-grid`), so the
   0.117 dB at LANES = 256 is that of a favourable seed.
-- The four `slip_outlived256_8db` runs are listed at LANES = 256, and the
-  six other `slip_outlived256` runs and the `slip_first_pilot` and
-  `slip_last_pilot` runs have not run there, because no LANES = 256 model
-  of this RTL has been run.
 - `slip_first_pilot_s128_o20` (LANES = 16 and 4) turns the payload before
   a wrong first pilot of a restart segment in the words before the word of
   that pilot, because below LANES = 256 pilot j + 2 lies beyond their
   look-ahead and two pilots a quarter turn apart cannot tell a wrong first
   pilot from a wrong second one (at LANES = 256 pilot j + 2 always lies in
   the next word).
-- The `slip_last_pilot` runs (LANES = 16 and 4) turn the payload after a
+- The `slip_last_pilot` runs (LANES = 256, 16 and 4) turn the payload after a
   wrong last pilot before a restart word up to that word, and most of the
   pilot's own segment, because context never crosses a restart word, so
   that pilot has pilot j - 1 as its only judge and stays usable (at every
@@ -209,9 +205,11 @@ run of the `make test` lists named below is in that list.
   testbench keep to the protocol.
 - Every figure at LANES = 256 from `make test DV_LANES=256` and
   `make perf PERF_LANES=256` (latency, bit-true runs, RSNR cost,
-  quantization loss, AWGN penalties) is of the RTL before the current slip
-  correction and the latency of 32 clocks, because no LANES = 256 model of
-  this RTL has been run, so the slip counts are given at LANES = 16.
+  quantization loss, AWGN penalties) other than the 24 slip runs is of the
+  RTL before the current slip correction and the latency of 32 clocks,
+  because the LANES = 256 model of this RTL was built at the end of the
+  work on it and has run only those, so the slip counts are given at
+  LANES = 16.
 - At LANES = 256 the bit-true and double models leave the NCO about
   0.025 rad apart (`make blind-grid`), because with GAIN_P = 5 the shift of
   the proportional path rounds the small slope error of a full word down and
